@@ -1,0 +1,6 @@
+ade_pkg.sv
+ade_rst_sync.sv
+ade_skid.sv
+ade_ram_1r1w.sv
+ade_ram_1rw.sv
+ade_fifo.sv

@@ -1,0 +1,1 @@
+ade_common_chk.sv

@@ -1,0 +1,1 @@
+ade_cte_top.sv
