@@ -1,0 +1,6 @@
+ade_ctl_jobq.sv
+ade_ctl_cplq.sv
+ade_ctl_ctx.sv
+ade_ctl_key.sv
+ade_ctl_regs.sv
+ade_ctl.sv

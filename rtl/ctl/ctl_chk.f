@@ -1,0 +1,1 @@
+ade_ctl_chk.sv
