@@ -1,0 +1,1 @@
+ade_lz4d_chk.sv
