@@ -54,7 +54,7 @@ package ade_pkg;
   localparam int SEQ_W         = 64;
   localparam int BLK_W         = 128;
 
-  localparam int GHASH_LANES   = 3;
+  localparam int GHASH_LANES   = 2;
   localparam int HPOW_W        = $clog2(GHASH_LANES + 1);
 
   localparam int ZEROIZE_CYCLES = 16;
@@ -68,9 +68,10 @@ package ade_pkg;
   localparam int OBUF_RD_LAT   = 2;
 
   // Fixed latencies shared between units, each set by the unit that produces it
-  localparam int LZ4C_DRAIN    = 24;  // last seal_in beat to lz4c_pack_end_valid
+  localparam int LZ4C_DRAIN    = 15;  // last seal_in beat to lz4c_pack_end_valid
   localparam int AES_LAT       = 32;  // request to response, both slots
-  localparam int TAG_LAT       = 8;   // last hashed block out of the AES core to tag valid
+  localparam int TAG_LAT       = 5;   // last hashed block out of the AES core to tag valid
+  localparam int VERDICT_LAT   = AES_LAT + TAG_LAT + 18;  // last open_in beat to obuf_lz4d_rel_valid
 
   localparam logic [7:0] RECORD_VERSION = 8'h01;
 

@@ -1,0 +1,1 @@
+ade_lz4c_chk.sv
