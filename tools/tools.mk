@@ -1,0 +1,38 @@
+# ============================================================================
+# tools.mk : commands of the team tools for the top Makefile
+# ============================================================================
+
+# Every recipe that names a tool or holds its options is defined here. The
+# Makefile calls them with the top, the build list and the design list.
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+SIM          := poppy sim
+SIM_VERILATE := poppy verilate
+SYNTH        := gatesyn
+EQUIV        := eqcheck
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+
+# Latches, combinational loops, undriven and multiply driven nets are refused.
+# The macro models are read as trusted cells, so only their ports count.
+ELAB_MACROS = $(foreach model,$(wildcard rtl/common/macros/*.sv),--ours $(model))
+
+# $(call elab_cmd,top,build list,design list)
+elab_cmd = $(SYNTH) lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) -f $(2) -F $(3)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+# $(call synth_cmd,top,build list,design list,output folder)
+synth_cmd = $(SYNTH) $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/$(1).log 2>&1
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+
+# $(call sim_cmd,top,seed,list options)
+sim_cmd = $(SIM) --top $(1) --seed $(2) $(3)
