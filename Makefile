@@ -1,0 +1,118 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and synthesis of Addison-CTE
+# ============================================================================
+
+TOP        := ade_cte_top
+BUILDS     := default min
+UNITS      := ade_ctl ade_lz4c ade_pack ade_aes ade_ghash ade_obuf ade_lz4d
+BUILD_DIR  := build
+
+DESIGN_F   := rtl/ade_cte.f
+SIM_F      := rtl/ade_sim.f
+VLT_WAIVE  := rtl/lint_waivers.vlt
+SLANG_OPTS := rtl/lint_slang.f
+
+include tools/tools.mk
+
+export SIM SIM_VERILATE
+
+.PHONY: all lint lint-verilator lint-slang elab test synth mutants help
+
+all: lint elab test
+
+help:
+	@echo "make lint                 Verilator -Wall and slang on every build"
+	@echo "make elab                 elaboration check for latches, loops and drivers"
+	@echo "make test                 unit and top-level tests (dv/)"
+	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
+	@echo "make mutants              every row of the mutant table against its test"
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+# Every build is checked before the target fails.
+lint-verilator:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "lint: Verilator, build $$build"; \
+	  verilator --lint-only -Wall --assert --top-module $(TOP) $(VLT_WAIVE) \
+	    -f rtl/build_$$build.f -F $(SIM_F) || status=1; \
+	done; \
+	exit $$status
+
+lint-slang:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "lint: slang, build $$build"; \
+	  slang --quiet --top $(TOP) -f $(SLANG_OPTS) -f rtl/build_$$build.f -F $(SIM_F) || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+
+elab:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "elab: build $$build"; \
+	  $(call elab_cmd,$(TOP),rtl/build_$$build.f,$(DESIGN_F)) || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+test:
+	@test -f dv/Makefile || { echo "test: dv/Makefile is missing"; exit 1; }
+	$(MAKE) -C dv test
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+# Each unit is synthesized alone from the default build, then the whole top.
+# The target fails if a run fails or any worst slack is negative.
+SYNTH_DIR  := $(BUILD_DIR)/synth
+SYNTH_TOPS := $(if $(UNIT),$(UNIT),$(UNITS) $(TOP))
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@status=0; \
+	for top in $(SYNTH_TOPS); do \
+	  rm -f $(SYNTH_DIR)/$$top.slack; \
+	  echo "synth: $$top"; \
+	  $(call synth_cmd,$$top,rtl/build_default.f,$(DESIGN_F),$(SYNTH_DIR)) || \
+	    { echo "synth: $$top failed, see $(SYNTH_DIR)/$$top.log"; status=1; }; \
+	done; \
+	echo "top              estimate   netlist  (worst setup slack, ps)"; \
+	for top in $(SYNTH_TOPS); do \
+	  if [ -f $(SYNTH_DIR)/$$top.slack ]; then \
+	    cat $(SYNTH_DIR)/$$top.slack; \
+	    awk '$$2 < 0 { exit 1 }' $(SYNTH_DIR)/$$top.slack || status=1; \
+	  else \
+	    printf '%-14s %10s\n' $$top "no result"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+# Every row must be killed by its test. A row without a test, a build error,
+# a timeout or a survivor fails the target.
+MUTANT_TABLE := scripts/mutants/table.csv
+
+mutants:
+	@test -f $(MUTANT_TABLE) && [ "$$(wc -l < $(MUTANT_TABLE))" -gt 1 ] || \
+	  { echo "mutants: $(MUTANT_TABLE) has no rows"; exit 1; }
+	@status=0; \
+	for id in $$(tail -n +2 $(MUTANT_TABLE) | cut -d, -f1); do \
+	  scripts/mutants/run.sh $$id || status=1; \
+	done; \
+	exit $$status
