@@ -450,17 +450,58 @@ module ade_ctl
   // Completions
   // ==========================================================================
 
+  // The units carry CTX_W context bits, so the full job context of each
+  // outstanding job waits here, in job order per direction, for its completion.
+  logic [JOB_CTX_W-1:0] seal_cpl_ctx;
+  logic [JOB_CTX_W-1:0] open_cpl_ctx;
+  logic [JOB_CTX_W-1:0] cpl_head_ctx;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ade_fifo #(
+      .WIDTH(JOB_CTX_W),
+      .DEPTH(CPL_DEPTH)
+  ) u_seal_ctx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seal_push),
+      .in_ready (),
+      .in_data  (job_req.ctx),
+      .out_valid(),
+      .out_ready(pack_ctl_cpl_valid),
+      .out_data (seal_cpl_ctx),
+      .count    ()
+  );
+
+  ade_fifo #(
+      .WIDTH(JOB_CTX_W),
+      .DEPTH(CPL_DEPTH)
+  ) u_open_ctx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (open_push),
+      .in_ready (),
+      .in_data  (job_req.ctx),
+      .out_valid(),
+      .out_ready(lz4d_ctl_cpl_valid),
+      .out_data (open_cpl_ctx),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   ade_ctl_cplq u_cpl_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .seal_valid(pack_ctl_cpl_valid),
-      .seal_cpl  (pack_ctl_cpl),
-      .open_valid(lz4d_ctl_cpl_valid),
-      .open_cpl  (lz4d_ctl_cpl),
-      .pop       (cpl_pop),
-      .head_valid(cpl_head_valid),
-      .head      (cpl_head),
-      .count     (cpl_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seal_valid   (pack_ctl_cpl_valid),
+      .seal_cpl     (pack_ctl_cpl),
+      .seal_ctx     (seal_cpl_ctx),
+      .open_valid   (lz4d_ctl_cpl_valid),
+      .open_cpl     (lz4d_ctl_cpl),
+      .open_ctx     (open_cpl_ctx),
+      .pop          (cpl_pop),
+      .head_valid   (cpl_head_valid),
+      .head         (cpl_head),
+      .head_ctx     (cpl_head_ctx),
+      .count        (cpl_count)
   );
 
   // ==========================================================================
@@ -501,6 +542,7 @@ module ade_ctl
       .cpl_open_err       (lz4d_ctl_cpl.err),
       .cpl_head_valid     (cpl_head_valid),
       .cpl_head           (cpl_head),
+      .cpl_head_ctx       (cpl_head_ctx),
       .cpl_count          (cpl_count),
       .cpl_pop            (cpl_pop),
       .window_ctx         (window_ctx),

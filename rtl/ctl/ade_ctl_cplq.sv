@@ -10,14 +10,17 @@ module ade_ctl_cplq
     input logic clk,
     input logic rst_n,
 
-    input logic seal_valid,
-    input cpl_t seal_cpl,
-    input logic open_valid,
-    input cpl_t open_cpl,
+    input logic                 seal_valid,
+    input cpl_t                 seal_cpl,
+    input logic [JOB_CTX_W-1:0] seal_ctx,
+    input logic                 open_valid,
+    input cpl_t                 open_cpl,
+    input logic [JOB_CTX_W-1:0] open_ctx,
 
     input  logic                       pop,
     output logic                       head_valid,
     output cpl_t                       head,
+    output logic [JOB_CTX_W-1:0]       head_ctx,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -63,11 +66,13 @@ module ade_ctl_cplq
   // ==========================================================================
 
   // The seal completion takes the first free slot when both arrive together
-  cpl_t entries[DEPTH];
+  cpl_t                 entries    [DEPTH];
+  logic [JOB_CTX_W-1:0] entries_ctx[DEPTH];
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    cpl_t entry_q;
-    logic seal_write;
+    cpl_t                 entry_q;
+    logic [JOB_CTX_W-1:0] entry_ctx_q;
+    logic                 seal_write;
     logic open_write;
 
     assign seal_write = seal_valid && (wr_ptr_q == PTR_W'(i));
@@ -76,13 +81,16 @@ module ade_ctl_cplq
 
     always_ff @(posedge clk) begin
       if (seal_write) begin
-        entry_q <= seal_cpl;
+        entry_q     <= seal_cpl;
+        entry_ctx_q <= seal_ctx;
       end else if (open_write) begin
-        entry_q <= open_cpl;
+        entry_q     <= open_cpl;
+        entry_ctx_q <= open_ctx;
       end
     end
 
-    assign entries[i] = entry_q;
+    assign entries[i]     = entry_q;
+    assign entries_ctx[i] = entry_ctx_q;
   end
 
   // ==========================================================================
@@ -91,5 +99,6 @@ module ade_ctl_cplq
 
   assign head_valid = (count_q != '0);
   assign head       = entries[rd_ptr_q];
+  assign head_ctx   = entries_ctx[rd_ptr_q];
 
 endmodule

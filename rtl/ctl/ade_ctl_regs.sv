@@ -49,7 +49,11 @@ module ade_ctl_regs
     input  logic                   cpl_open_valid,
     input  err_e                   cpl_open_err,
     input  logic                   cpl_head_valid,
+    // The head's short context is replaced by the full job context below
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cpl_t                   cpl_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [JOB_CTX_W-1:0]   cpl_head_ctx,
     input  logic [CPL_COUNT_W-1:0] cpl_count,
     output logic                   cpl_pop,
 
@@ -369,7 +373,7 @@ module ade_ctl_regs
       cpl0_value[1]     = cpl_head.op;
       cpl0_value[7:4]   = cpl_head.err;
       cpl0_value[15:8]  = cpl_head.tag;
-      cpl0_value[23:16] = 8'(cpl_head.ctx);
+      cpl0_value[23:16] = cpl_head_ctx;
       cpl1_value[15:0]  = cpl_head.len;
     end
   end
