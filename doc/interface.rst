@@ -36,7 +36,7 @@ CTX_W               log2(NUM_CTX)
 BUCKET_MAX          MAX_REC_BYTES + 3 rounded up to a multiple of 4096
 BUCKET_CODE_MAX     BUCKET_MAX / 64
 SEALED_MAX          BUCKET_MAX + 32
-GHASH_LANES         3 (reported in PARAM0)
+GHASH_LANES         2 (reported in PARAM0)
 ZEROIZE_CYCLES      16
 QUEUE_DEPTH         8 jobs per direction
 CPL_DEPTH           16 completion entries
@@ -243,10 +243,15 @@ the cycle the last seal_out beat is taken, with every beat of the input packet
 offered back to back and seal_out ready. It is a function of L and the bucket
 only, and equals
 
-   latency = beats(L) + 2 * (bucket / 16 + 3) + C_SEAL
+   latency = 2 * floor(beats(L) / 2) + 2 * (bucket / 16 + 3) + C_SEAL
 
-where beats(L) = max(1, ceil(L / 8)). It is the same for every content, key
-size, earlier record and open-path load. C_SEAL is given in section 10.
+where beats(L) = max(1, ceil(L / 8)). The first term is even because the
+output phase starts in a seal cycle. The latency is the same for every content,
+key size, earlier record and open-path load. C_SEAL is given in section 10.
+
+Seal throughput is counted as plaintext bytes per cycle over a run of equal
+records offered back to back, from the first input beat of the first record to
+the first input beat of the last, with the open path loaded.
 
 5.2 Output
 ----------
@@ -302,9 +307,14 @@ fails ends the record with an LZ4 error.
 6. The match is sent, and decoding continues with the next token.
 
 Every byte read (token, extension, literal, offset) must lie inside the stored
-payload, or the record ends with an LZ4 error. The checks of a sequence are
-made before any of its bytes is sent. Bytes already sent form a prefix of the
-plaintext, and the packet ends with the error beat.
+payload, or the record ends with an LZ4 error. The checks of steps 1 and 2 are
+made before any literal of the sequence is sent, and those of steps 4 and 5
+before any byte of its match. When an error is found after ``out`` bytes were
+produced, the packet carries exactly floor(min(out, L - 1) / 8) full beats of
+plaintext (none when L is 0) and then the error beat.
+
+An open of a record whose first two beats carry a full ``tkeep`` reports a
+header fault as HEADER even when the packet later has a framing fault.
 
 A successful open sends exactly L bytes and its completion carries L.
 
@@ -331,8 +341,10 @@ Code   Name      Raised by       Cause
 9      ZEROIZED  any             context zeroized while the job was outstanding
 =====  ========  ==============  ===============================================
 
-The dispatch checks are made in the order NO_KEY, LOCKED, LENGTH, ZEROIZED. A
-job with a dispatch error takes no sequence number.
+The dispatch checks are made in the order NO_KEY, LOCKED, LENGTH, ZEROIZED.
+A job killed by a zeroize skips the NO_KEY and LOCKED checks, so it ends
+ZEROIZED, or LENGTH when its length is out of range. A job with a dispatch
+error takes no sequence number.
 
 8 Contexts, Keys and Zeroize
 ============================
@@ -359,7 +371,8 @@ Every context is EMPTY after reset, with sequence number zero.
 
 A seal job takes its context's sequence number at dispatch, and the number is
 incremented. A number, once taken, is never reused, even if the job fails. A
-seal that takes the value 2^64 - 1 succeeds and locks the context. A key load
+seal that takes the value 2^64 - 1 succeeds and locks the context, and
+CTX_SEQ then reads all ones. A key load
 sets the sequence number to ``key_seq``. A key load that can seal (open-only
 bit clear) must bring a key that has never been used for sealing. The key
 vault is responsible for this, because the block keeps no record of keys after
@@ -438,7 +451,14 @@ Offset  Name          Access  Fields
 ======  ============  ======  ==============================================================
 
 SEAL_EN and OPEN_EN stop dispatch in their direction when cleared, and queued
-jobs wait. A CTX_SEL value at or above NUM_CTX selects nothing, and the
+jobs wait. A job already handed to its path still runs. SEAL_QUEUE and
+OPEN_QUEUE count queued jobs that have not yet been handed over. Each AXI4-Lite
+channel takes at most one transfer every two cycles. A completion is visible
+in CPL0, CPL1 and STATUS from the cycle after it is pushed. An interrupt event
+in the same cycle as a write-one-to-clear of its bit leaves the bit set. A
+zeroize does not change the granule floor. A job whose context is at or above
+NUM_CTX is counted against context ``job_ctx mod 2^CTX_W`` for the ordering of
+key loads, and ends NO_KEY. A CTX_SEL value at or above NUM_CTX selects nothing, and the
 context window then reads zero and ignores writes. A ZEROIZE write naming a
 context at or above NUM_CTX is ignored. ``irq`` is high while any bit of
 IRQ_STATUS is set together with its IRQ_EN bit. IRQ_STATUS.CPL is set by every
@@ -454,7 +474,7 @@ The fixed cycle counts are given in the following table. They are measured by
 ====================  ==========================================================
 Constant              Meaning
 ====================  ==========================================================
-C_SEAL                seal latency constant of section 5.1
+C_SEAL                57, seal latency constant of section 5.1
 C_VERDICT             last open_in beat to the verdict
 ====================  ==========================================================
 
