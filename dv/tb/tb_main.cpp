@@ -1,0 +1,70 @@
+// ============================================================================
+// tb_main.cpp : test selection and result
+// ============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "tb_tests.h"
+#include "verilated.h"
+
+#ifndef ADE_NUM_CTX
+#define ADE_NUM_CTX 64
+#endif
+#ifndef ADE_MAX_REC_BYTES
+#define ADE_MAX_REC_BYTES 16384
+#endif
+#ifndef ADE_HASH_LOG
+#define ADE_HASH_LOG 12
+#endif
+
+namespace tb {
+
+std::map<std::string, TestFunction>& test_registry() {
+  static std::map<std::string, TestFunction> registry;
+  return registry;
+}
+
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--list") == 0) {
+      for (const auto& entry : tb::test_registry()) std::printf("%s\n", entry.first.c_str());
+      return 0;
+    }
+    if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  }
+  auto test = tb::test_registry().find(name);
+  if (test == tb::test_registry().end()) {
+    std::printf("FAIL: unknown test '%s' (use --list)\n", name.c_str());
+    return 2;
+  }
+
+  ade::Params params;
+  params.num_ctx = ADE_NUM_CTX;
+  params.max_record = ADE_MAX_REC_BYTES;
+  params.hash_log = ADE_HASH_LOG;
+
+  tb::Env env(seed, params, argc, argv);
+  env.reset();
+  test->second(env);
+  if (!env.idle()) env.run_until_idle();
+  if (env.idle()) env.check_final_registers();
+
+  std::string codes;
+  for (int code = 0; code < 10; ++code) {
+    if (env.err_counts[code] == 0) continue;
+    codes += " " + std::string(ade::err_name(code)) + "=" + std::to_string(env.err_counts[code]);
+  }
+  std::printf("%s: %s seed %llu, %llu cycles, %d packets, %d completions (%s ), %d errors\n",
+              env.errors() ? "FAIL" : "PASS", name.c_str(), static_cast<unsigned long long>(seed),
+              static_cast<unsigned long long>(env.cycle()), env.packets_checked,
+              env.completions_checked, codes.c_str(), env.errors());
+  return env.errors() ? 1 : 0;
+}

@@ -1,0 +1,395 @@
+// ============================================================================
+// tb_tests.cpp : record round trips and design review cases
+// ============================================================================
+
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "corpus.h"
+#include "tb_check.h"
+#include "tb_data.h"
+
+namespace tb {
+
+namespace {
+
+// ============================================================================
+// Shared steps
+// ============================================================================
+
+// Open every sealed record of the given seal jobs and expect the plaintext back
+void open_sealed(Env& env, const std::vector<std::pair<int, int>>& jobs_and_contexts) {
+  for (const auto& entry : jobs_and_contexts) {
+    auto record = env.sealed_records.find(entry.first);
+    if (record == env.sealed_records.end()) continue;
+    env.open(entry.second, record->second);
+  }
+}
+
+}  // namespace
+
+// ============================================================================
+// Registers after reset
+// ============================================================================
+
+TB_TEST(regs_reset) {
+  const ade::Params& params = env.model().params();
+  struct Expected {
+    uint32_t address;
+    uint32_t value;
+  };
+  const uint32_t param0 = static_cast<uint32_t>(params.num_ctx) | (static_cast<uint32_t>(params.hash_log) << 8) |
+                          (2u << 16) | (16u << 24);
+  const Expected reads[] = {
+      {kRegId, 0x41444531},     {kRegVersion, 0x00010000},
+      {kRegParam0, param0},     {kRegParam1, static_cast<uint32_t>(params.max_record)},
+      {kRegCtrl, 0x3},          {kRegStatus, 0x1},
+      {kRegIrqStatus, 0},       {kRegCpl0, 0},
+      {0x01C, 0},               {0x028, 0},
+      {0x044, 0},               {0x05C, 0},
+      {0x088, 0},               {0x100, 0},
+      {0xFFC, 0},
+  };
+  for (const Expected& read : reads) {
+    const uint32_t value = env.reg_read(read.address);
+    if (value != read.value) {
+      env.fail("register 0x%03x reads 0x%08x, expected 0x%08x", read.address, value, read.value);
+    }
+  }
+  for (int code = 1; code <= 9; ++code) {
+    const uint32_t value = env.reg_read(kRegErrCount0 + 4 * code);
+    if (value != 0) env.fail("ERR_COUNT%d reads %u after reset", code, value);
+  }
+
+  // Context window
+  const int contexts[] = {0, 1, params.num_ctx / 2, params.num_ctx - 1};
+  for (int ctx : contexts) {
+    env.reg_write(kRegCtxSel, ctx);
+    if (env.reg_read(kRegCtxSel) != static_cast<uint32_t>(ctx)) env.fail("CTX_SEL does not read back %d", ctx);
+    const uint32_t state = env.reg_read(kRegCtxState);
+    const uint32_t seq_lo = env.reg_read(kRegCtxSeqLo);
+    const uint32_t seq_hi = env.reg_read(kRegCtxSeqHi);
+    const uint32_t granule = env.reg_read(kRegCtxGran);
+    if (state != 0 || seq_lo != 0 || seq_hi != 0 || granule != 0) {
+      env.fail("context %d after reset: state 0x%x seq 0x%08x%08x granule %u", ctx, state, seq_hi, seq_lo,
+               granule);
+    }
+    env.reg_write(kRegCtxGran, 2);
+    if (env.reg_read(kRegCtxGran) != 2) env.fail("CTX_GRAN of context %d does not read back 2", ctx);
+    env.reg_write(kRegCtxGran, 0);
+  }
+
+  // A selection at or above NUM_CTX reads zero and ignores writes
+  env.reg_write(kRegCtxSel, params.num_ctx);
+  env.reg_write(kRegCtxGran, 3);
+  if (env.reg_read(kRegCtxGran) != 0 || env.reg_read(kRegCtxState) != 0) {
+    env.fail("context window at CTX_SEL %d does not read zero", params.num_ctx);
+  }
+  env.reg_write(kRegCtxSel, 0);
+  if (env.reg_read(kRegCtxGran) != 0) env.fail("CTX_GRAN write at an absent context reached context 0");
+
+  // A read and a write of one register in the same cycle
+  env.reg_write(kRegCtxSel, 1);
+  const uint32_t before = env.reg_write_read(kRegCtxGran, 3);
+  if (before != 0) env.fail("CTX_GRAN read with a same-cycle write returns %u, expected the old value 0", before);
+  if (env.reg_read(kRegCtxGran) != 3) env.fail("CTX_GRAN same-cycle write was lost");
+  env.reg_write(kRegCtxGran, 0);
+  env.reg_write(kRegCtxSel, 0);
+
+  // CTRL read back, IRQ_EN kept off
+  env.reg_write(kRegCtrl, 0x3);
+  if (env.reg_read(kRegCtrl) != 0x3) env.fail("CTRL does not read back 0x3");
+  if (env.irq()) env.fail("irq high after reset");
+}
+
+// ============================================================================
+// Round trips
+// ============================================================================
+
+TB_TEST(seal_smoke) {
+  env.load_key(random_key(env, 1, false));
+  const size_t lengths[] = {0, 1, 7, 8, 9, 100, 1000, 4000};
+  std::vector<std::pair<int, int>> ids;
+  int index = 0;
+  for (size_t length : lengths) {
+    const auto data = (index++ & 1) ? random_bytes(env.rng(), length) : ade::corpus_text(env.rng()(), length);
+    ids.emplace_back(env.seal(1, data, 0), 1);
+  }
+  if (!env.run_until_idle()) return;
+  open_sealed(env, ids);
+  env.run_until_idle();
+}
+
+namespace {
+
+void seal_sizes(Env& env, int granule) {
+  const int granule_bytes = 64 << (2 * granule);
+  env.load_key(random_key(env, 3, false));
+  env.load_key(random_key(env, 4, true));
+
+  std::vector<size_t> lengths;
+  for (size_t length = 0; length <= 40; ++length) lengths.push_back(length);
+  for (int delta = -5; delta <= 1; ++delta) {
+    lengths.push_back(static_cast<size_t>(granule_bytes + delta));
+    lengths.push_back(static_cast<size_t>(2 * granule_bytes + delta));
+  }
+  lengths.push_back(16384);
+  lengths.push_back(16381);
+  lengths.push_back(16380);
+  for (int i = 0; i < 10; ++i) lengths.push_back(1 + env.rng()() % 16384);
+
+  std::vector<std::pair<int, int>> ids;
+  int index = 0;
+  for (size_t length : lengths) {
+    const int ctx = (index & 1) ? 4 : 3;
+    ids.emplace_back(env.seal(ctx, make_data(env.rng(), index, length), granule), ctx);
+    ++index;
+  }
+  if (!env.run_until_idle()) return;
+  open_sealed(env, ids);
+  env.run_until_idle();
+}
+
+}  // namespace
+
+TB_TEST(seal_sizes_g64) { seal_sizes(env, 0); }
+TB_TEST(seal_sizes_g256) { seal_sizes(env, 1); }
+TB_TEST(seal_sizes_g1024) { seal_sizes(env, 2); }
+TB_TEST(seal_sizes_g4096) { seal_sizes(env, 3); }
+
+// Both directions at once on several contexts, opens built by a second model
+TB_TEST(mixed_traffic) {
+  ade::Model shadow(env.model().params());
+  const int contexts[] = {0, 9, 17, 63};
+  for (int ctx : contexts) {
+    const ade::KeyLoad load = random_key(env, ctx, ctx & 1);
+    env.load_key(load);
+    shadow.key_load(load);
+  }
+  std::vector<std::pair<int, int>> ids;
+  for (int i = 0; i < 48; ++i) {
+    const int ctx = contexts[env.rng()() % 4];
+    const size_t length = (i % 8 == 0) ? env.rng()() % 16385 : env.rng()() % 2048;
+    const auto data = make_data(env.rng(), i, length);
+    const int granule = static_cast<int>(env.rng()() % 4);
+    if (i & 1) {
+      ids.emplace_back(env.seal(ctx, data, granule), ctx);
+    } else {
+      ade::Job job;
+      job.op = ade::kSeal;
+      job.ctx = ctx;
+      job.length = static_cast<int>(length);
+      job.granule = granule;
+      ade::Packet packet;
+      packet.bytes = data;
+      env.open(ctx, shadow.seal(job, packet).bytes);
+    }
+  }
+  if (!env.run_until_idle()) return;
+  open_sealed(env, ids);
+  env.run_until_idle();
+}
+
+// ============================================================================
+// Records made by liblz4
+// ============================================================================
+
+namespace {
+
+void open_reference(Env& env, Lz4Mode mode) {
+  const int ctx = mode == Lz4Mode::kHc ? 7 : 6;
+  const ade::KeyLoad load = random_key(env, ctx, mode == Lz4Mode::kDefault);
+  env.load_key(load);
+
+  std::vector<size_t> lengths;
+  for (size_t length = 0; length <= 24; ++length) lengths.push_back(length);
+  const size_t fixed[] = {63, 64, 65, 255, 256, 1000, 4093, 8192, 12000, 16383, 16384};
+  lengths.insert(lengths.end(), std::begin(fixed), std::end(fixed));
+  for (int i = 0; i < 8; ++i) lengths.push_back(env.rng()() % 16385);
+
+  int index = 0;
+  for (size_t length : lengths) {
+    // Random data stays small so that its block fits the stored payload
+    const int kind = (length > 8192 && index % 4 == 0) ? 1 : index;
+    const auto data = make_data(env.rng(), kind, length);
+    const auto block = lz4_reference_block(data, mode);
+    const int granule_bytes = 64 << (2 * (env.rng()() % 4));
+    const auto record = ossl_build_record(ctx, load.aes256, load.key.data(), load.salt, env.rng()(),
+                                          length, 0x01, block, granule_bytes);
+    env.open(ctx, record);
+    ++index;
+  }
+  env.run_until_idle();
+}
+
+}  // namespace
+
+TB_TEST(open_lz4_default) { open_reference(env, Lz4Mode::kDefault); }
+TB_TEST(open_lz4_hc) { open_reference(env, Lz4Mode::kHc); }
+
+// ============================================================================
+// Design review cases
+// ============================================================================
+
+// A long literal tail followed by a record of one short sequence per window
+TB_TEST(dr01_packer_bound) {
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.job_gap_max = 0;
+  env.load_key(random_key(env, 2, false));
+
+  std::vector<uint8_t> head = random_bytes(env.rng(), 384);
+  std::vector<uint8_t> first = head;
+  const std::vector<uint8_t> literals = random_bytes(env.rng(), 16000 - 64);
+  first.insert(first.end(), literals.begin(), literals.end());
+  first.insert(first.end(), head.begin(), head.begin() + 64);
+
+  const std::vector<uint8_t> second = word_shuffle(env.rng(), 16384);
+  const std::vector<uint8_t> other = random_bytes(env.rng(), 16384);
+  const std::vector<uint8_t> second_again = word_shuffle(env.rng(), 16384);
+
+  std::vector<int> ids;
+  ids.push_back(env.seal(2, first, 0));
+  ids.push_back(env.seal(2, second, 0));
+  ids.push_back(env.seal(2, other, 0));
+  ids.push_back(env.seal(2, second_again, 0));
+  ids.push_back(env.seal(2, first, 0));
+  if (!env.run_until_idle()) return;
+
+  for (size_t i = 0; i < ids.size(); ++i) {
+    std::printf("dr01: record %zu bucket %d latency %llu\n", i, env.seal_bucket[ids[i]],
+                static_cast<unsigned long long>(env.seal_latency[ids[i]]));
+  }
+  if (env.seal_latency[ids[0]] != env.seal_latency[ids[4]]) env.fail("dr01: literal-tail records differ in latency");
+  if (env.seal_bucket[ids[1]] == env.seal_bucket[ids[3]] &&
+      env.seal_latency[ids[1]] != env.seal_latency[ids[3]]) {
+    env.fail("dr01: word-shuffle records of one bucket differ in latency");
+  }
+}
+
+// Buckets of one to four 64-byte granules, back to back across contexts
+TB_TEST(dr02_small_buckets) {
+  const int contexts[] = {5, 6, 7};
+  env.load_key(random_key(env, 5, false));
+  env.load_key(random_key(env, 6, true));
+  env.load_key(random_key(env, 7, false));
+  env.out_ready_probability = 0.9;
+  env.in_valid_probability = 0.95;
+  std::vector<std::pair<int, int>> ids;
+  for (size_t length = 0; length <= 200; ++length) {
+    const int ctx = contexts[length % 3];
+    ids.emplace_back(env.seal(ctx, make_data(env.rng(), static_cast<int>(length), length), 0), ctx);
+  }
+  if (!env.run_until_idle()) return;
+  open_sealed(env, ids);
+  env.run_until_idle();
+}
+
+// Alternating contexts and key sizes with open traffic running
+TB_TEST(dr03_alternating_contexts) {
+  ade::Model shadow(env.model().params());
+  const int contexts[] = {10, 11, 12, 13, 14, 15};
+  for (int i = 0; i < 6; ++i) {
+    const ade::KeyLoad load = random_key(env, contexts[i], i & 1);
+    env.load_key(load);
+    shadow.key_load(load);
+  }
+  env.out_ready_probability = 0.95;
+  env.in_valid_probability = 0.95;
+  for (int i = 0; i < 60; ++i) {
+    const int ctx = contexts[i % 6];
+    const size_t length = env.rng()() % 1500;
+    env.seal(ctx, make_data(env.rng(), i, length), static_cast<int>(env.rng()() % 2));
+    if (i % 2 == 0) {
+      const int open_ctx = contexts[(i / 2 + 3) % 6];
+      ade::Job job;
+      job.op = ade::kSeal;
+      job.ctx = open_ctx;
+      job.length = static_cast<int>(env.rng()() % 3000);
+      job.granule = static_cast<int>(env.rng()() % 4);
+      ade::Packet packet;
+      packet.bytes = make_data(env.rng(), i + 1, job.length);
+      env.open(open_ctx, shadow.seal(job, packet).bytes);
+    }
+  }
+  env.run_until_idle();
+}
+
+// ============================================================================
+// Seal timing
+// ============================================================================
+
+namespace {
+
+struct Shape {
+  size_t length;
+  int granule;
+};
+
+// Seal back to back with no gaps and check that latency depends on L and the bucket alone
+void latency_run(Env& env, const std::vector<Shape>& shapes, int records, bool formula) {
+  constexpr long kSealConstant = 57;
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.job_gap_max = 0;
+  env.load_key(random_key(env, 20, false));
+  env.load_key(random_key(env, 21, true));
+
+  std::vector<int> ids;
+  std::map<int, size_t> lengths;
+  for (int i = 0; i < records; ++i) {
+    const Shape& shape = shapes[i % shapes.size()];
+    const int kind = static_cast<int>(i / shapes.size());
+    ids.push_back(env.seal(20 + kind % 2, make_data(env.rng(), kind, shape.length), shape.granule));
+    lengths[ids.back()] = shape.length;
+  }
+  if (!env.run_until_idle()) return;
+
+  // Formula of the datasheet, without its constant
+  auto fixed_part = [](size_t length, int bucket) {
+    const long beats = std::max<long>(1, static_cast<long>((length + 7) / 8));
+    return 2 * (beats / 2) + 2 * (bucket / 16 + 3);
+  };
+
+  std::map<std::pair<size_t, int>, uint64_t> by_shape;
+  for (int id : ids) {
+    if (!env.seal_latency.count(id)) {
+      env.fail("latency: job %d has no latency", id);
+      continue;
+    }
+    const size_t length = lengths[id];
+    const int bucket = env.seal_bucket[id];
+    const uint64_t latency = env.seal_latency[id];
+    auto first = by_shape.emplace(std::make_pair(length, bucket), latency);
+    if (first.first->second != latency) {
+      env.fail("latency: job %d (L %zu, bucket %d) took %llu cycles, an earlier record of that shape %llu", id,
+               length, bucket, static_cast<unsigned long long>(latency),
+               static_cast<unsigned long long>(first.first->second));
+    }
+    const long expected = fixed_part(length, bucket) + kSealConstant;
+    if (formula && static_cast<long>(latency) != expected) {
+      env.fail("latency: job %d (L %zu, bucket %d) took %llu cycles, the formula gives %ld", id, length, bucket,
+               static_cast<unsigned long long>(latency), expected);
+    }
+  }
+  for (const auto& shape : by_shape) {
+    std::printf("latency: L %5zu bucket %5d: %llu cycles, C_SEAL %ld\n", shape.first.first, shape.first.second,
+                static_cast<unsigned long long>(shape.second),
+                static_cast<long>(shape.second) - fixed_part(shape.first.first, shape.first.second));
+  }
+}
+
+const std::vector<Shape> kShapes = {{0, 0},     {1, 0},    {200, 1},  {1000, 2}, {4000, 3},
+                                   {16384, 3}, {8, 0},    {64, 1},   {9, 0},    {16, 0},
+                                   {17, 1},    {24, 2},   {4094, 3}, {16383, 0}};
+
+}  // namespace
+
+TB_TEST(seal_latency) { latency_run(env, kShapes, 120, false); }
+TB_TEST(seal_latency_formula) { latency_run(env, kShapes, 42, true); }
+TB_TEST(seal_latency_long) { latency_run(env, kShapes, 1200, false); }
+TB_TEST(seal_latency_1000) { latency_run(env, {{1000, 2}}, 1000, false); }
+
+}  // namespace tb
