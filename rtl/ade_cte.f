@@ -1,3 +1,7 @@
+// ============================================================================
+// ade_cte.f : synthesizable design
+// ============================================================================
+
 -F common/common.f
 -F ctl/ctl.f
 -F lz4c/lz4c.f

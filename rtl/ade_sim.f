@@ -1,3 +1,7 @@
+// ============================================================================
+// ade_sim.f : design with macro models and checkers
+// ============================================================================
+
 -F ade_cte.f
 -F common/macros/macros.f
 -F common/common_chk.f

@@ -1,3 +1,7 @@
+// ============================================================================
+// common.f : shared package and wrappers
+// ============================================================================
+
 ade_pkg.sv
 ade_rst_sync.sv
 ade_skid.sv

@@ -1,1 +1,5 @@
+// ============================================================================
+// common_chk.f : assertions for the shared wrappers
+// ============================================================================
+
 ade_common_chk.sv

@@ -20,6 +20,9 @@ module ade_lz4c_chk
     input logic      ctl_all_seal_slot,
     input logic      pack_lz4c_admit,
 
+    input logic             ctl_all_zeroize_valid,
+    input logic [CTX_W-1:0] ctl_all_zeroize_ctx,
+
     input logic      lz4c_pack_start_valid,
     // Only the error code of the started job is checked here.
     /* verilator lint_off UNUSEDSIGNAL */

@@ -1,1 +1,5 @@
+// ============================================================================
+// top.f : top level
+// ============================================================================
+
 ade_cte_top.sv

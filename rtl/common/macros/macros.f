@@ -1,3 +1,7 @@
+// ============================================================================
+// macros.f : simulation models of the ASAP7 macros
+// ============================================================================
+
 fakeram7_128x64.sv
 fakeram7_2048x39.sv
 fakeram7_256x256.sv
