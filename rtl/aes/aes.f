@@ -1,0 +1,7 @@
+ade_aes_sbox.sv
+ade_aes_mix.sv
+ade_aes_round.sv
+ade_aes_rkey.sv
+ade_aes_keyexp.sv
+ade_aes_hcalc.sv
+ade_aes.sv

@@ -1,0 +1,1 @@
+ade_aes_chk.sv

@@ -1,0 +1,1 @@
+ade_ghash_chk.sv
