@@ -123,11 +123,18 @@ A key load sets the key, key size, salt, open-only bit and initial sequence
 number of one context. The port holds one load at a time, and ``key_ready`` is
 low while a load is held. The load waits until every job of its context that
 was accepted before it (or that is counted before it, see section 8) has
-completed. The context then enters LOADING, its round keys and hash powers are
-computed, and it becomes READY, or LOCKED for an open-only load. Jobs of that
-context accepted after the load wait at the head of their queue until setup
-has ended, and jobs of other contexts are not delayed. A key load is never
-refused. Keys are never readable from any port.
+completed, and until every zeroize in progress has passed its bound. The
+context then enters LOADING, its key size, salt and sequence number are
+written, its round keys and hash powers are computed, and it becomes READY, or
+LOCKED for an open-only load. Until LOADING, CTX_STATE shows the old state and
+CTX_SEQ the old sequence number, and older seals still take numbers. Jobs of
+that context accepted after the load wait at the head of their queue until
+setup has ended. Because each queue is served in order, the jobs behind such a
+job wait too, whatever their context. A held load also waits while an older
+job of its context sits in a queue whose engine is disabled (CTRL). A key load
+is never refused. A load whose context is at or above NUM_CTX (possible only
+when NUM_CTX is not a power of two) is taken and dropped. Keys are never
+readable from any port.
 
 3 Record Format
 ===============
@@ -268,7 +275,9 @@ with the error beat.
 6.1 Header and tag gate
 -----------------------
 
-The header is checked as soon as it arrives. A wrong version, a context other
+The header is checked as soon as it arrives. A record that ends without
+decryption (HEADER, a dispatch error, or a packet that ends inside its header)
+is reported when its packet has been taken. A wrong version, a context other
 than the job's, a bucket code of 0 or above BUCKET_CODE_MAX, a nonzero
 reserved byte, or bucket code * 64 + 32 different from the job's sealed length
 is a HEADER error. No decryption takes place and the rest of the packet is
@@ -313,7 +322,7 @@ before any byte of its match. When an error is found after ``out`` bytes were
 produced, the packet carries exactly floor(min(out, L - 1) / 8) full beats of
 plaintext (none when L is 0) and then the error beat.
 
-An open of a record whose first two beats carry a full ``tkeep`` reports a
+An open whose first two beats carry a full ``tkeep`` and no ``tlast`` reports a
 header fault as HEADER even when the packet later has a framing fault.
 
 A successful open sends exactly L bytes and its completion carries L.
@@ -341,7 +350,9 @@ Code   Name      Raised by       Cause
 9      ZEROIZED  any             context zeroized while the job was outstanding
 =====  ========  ==============  ===============================================
 
-The dispatch checks are made in the order NO_KEY, LOCKED, LENGTH, ZEROIZED.
+A job keeps the first error it meets, so a later zeroize does not replace an
+AUTH, FRAMING or HEADER code. The dispatch checks are made in the order
+NO_KEY, LOCKED, LENGTH, ZEROIZED.
 A job killed by a zeroize skips the NO_KEY and LOCKED checks, so it ends
 ZEROIZED, or LENGTH when its length is out of range. A job with a dispatch
 error takes no sequence number.
@@ -405,8 +416,11 @@ completions from both directions      both are pushed, seal first
 
 A zeroize names one context through the ZEROIZE register. In the cycle it is
 accepted, the context becomes EMPTY. Every job of that context that is
-outstanding (queued, dispatched or in flight) ends with ZEROIZED. A seal in
-its output phase is cut off with the error beat. An open whose plaintext was
+outstanding (queued, dispatched or in flight) ends with ZEROIZED, except a job
+whose last output beat is already queued for its output port, which completes
+normally. A seal in its output phase is cut off with the error beat. The
+context's salt, key size and sequence number are cleared, and its granule
+floor is kept. An open whose plaintext was
 written has its buffer swept to zero. A held key load for that context is
 dropped. Within ZEROIZE_CYCLES of acceptance no copy of the context's key
 material remains anywhere in the block (round keys, hash powers, salt, key
@@ -418,8 +432,14 @@ when the bound has passed.
 9 Registers
 ===========
 
-The registers are 32 bits wide at 12-bit byte addresses. Every access
-completes with OKAY, and every undefined address reads zero. A write needs its
+The registers are 32 bits wide at 12-bit byte addresses. Address bits [1:0]
+are ignored. Every access completes with OKAY, and every undefined address
+reads zero. A write takes effect in the cycle after both its address and data
+have been taken and a response slot is free. The ZEROIZE write is accepted in
+that cycle. ZEROIZE_BUSY is set for the following 15 cycles, and
+ZEROIZE_DONE is set 16 cycles after acceptance. STATUS.KEY_BUSY is set while
+any key load is held, and CTX_STATE.LOAD_PENDING while a load for the selected
+context is held. A write needs its
 address and data, in either order or in the same cycle, and the response
 follows. A read and a write are served independently. The registers are
 listed in the following table.
@@ -475,7 +495,9 @@ The fixed cycle counts are given in the following table. They are measured by
 Constant              Meaning
 ====================  ==========================================================
 C_SEAL                57, seal latency constant of section 5.1
-C_VERDICT             last open_in beat to the verdict
+C_VERDICT             55, last open_in beat to the release of the record to
+                      the decompressor, pass or fail
+C_READY               NUM_CTX + 4, release of ``rst_n`` to the first ready
 ====================  ==========================================================
 
 11 Reset
@@ -485,4 +507,9 @@ There is one clock domain, so a reset resets the whole block. While ``rst_n``
 is low, and after it until the key-slot sweep has ended, every ready and every
 valid output is low. Every context is then EMPTY, every queue is empty and
 every sequence number is zero. A transfer offered in the first cycle after the
-sweep is accepted normally. STATUS.READY shows that the sweep has ended.
+sweep is accepted normally. STATUS.READY reads 1 once the sweep has ended,
+and it cannot be read as 0 because the AXI4-Lite readies are low until then.
+
+After a seal packet ends early (FRAMING), ``seal_in_tready`` stays low for as
+many cycles as the job's length still expected beats, before the next packet
+is taken.
