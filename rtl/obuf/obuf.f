@@ -1,0 +1,4 @@
+ade_obuf_in.sv
+ade_obuf_wr.sv
+ade_obuf_gate.sv
+ade_obuf.sv

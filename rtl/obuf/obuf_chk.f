@@ -1,0 +1,1 @@
+ade_obuf_chk.sv
