@@ -69,7 +69,22 @@ module ade_lz4d
                           (obuf_lz4d_rel.inner_len > 16'(MAX_REC_BYTES)) ||
                           ((obuf_lz4d_rel.flag == FLAG_RAW) &&
                            (BKT_LEN_W'(obuf_lz4d_rel.inner_len) > obuf_lz4d_rel.payload_len));
-  assign rel_killed = ctl_all_zeroize_valid && (ctl_all_zeroize_ctx == obuf_lz4d_rel.ctx);
+  // A zeroize seen while the release waits on a busy decompressor is kept,
+  // because the offered fields must stay stable until they are taken.
+  logic offer_killed_q;
+
+  assign rel_killed = offer_killed_q ||
+                      (ctl_all_zeroize_valid && (ctl_all_zeroize_ctx == obuf_lz4d_rel.ctx));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_killed_q <= 1'b0;
+    end else if (rel_take) begin
+      offer_killed_q <= 1'b0;
+    end else if (obuf_lz4d_rel_valid && rel_killed) begin
+      offer_killed_q <= 1'b1;
+    end
+  end
   assign rel_stored     = (obuf_lz4d_rel.payload_len > STORED_MAX) ?
                           REC_LEN_W'(MAX_REC_BYTES) : REC_LEN_W'(obuf_lz4d_rel.payload_len);
 
