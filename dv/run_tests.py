@@ -23,8 +23,9 @@ def read_list(path, groups):
             if len(fields) < 3:
                 continue
             name, seed, group = fields[0], fields[1], fields[2]
+            reset_seed = fields[3] if len(fields) > 3 else None
             if group in groups or "all" in groups:
-                tests.append((name, seed, group))
+                tests.append((name, seed, group, reset_seed))
     return tests
 
 
@@ -55,12 +56,15 @@ def read_known(path):
 
 
 def run_one(args, test):
-    name, seed, group = test
+    name, seed, group, reset_seed = test
     if group == "model":
         command = [args.model_check]
     else:
+        initial = reset_seed or seed
         command = [args.tb, "+test=" + name, "+seed=" + seed,
-                   "+verilator+seed+" + seed, "+verilator+rand+reset+2"]
+                   "+verilator+seed+" + initial, "+verilator+rand+reset+2"]
+        if reset_seed:
+            command.append("+reset_seed=" + reset_seed)
     start = time.time()
     try:
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -71,9 +75,11 @@ def run_one(args, test):
         output = (expired.stdout or b"").decode(errors="replace") + "\ntimeout\n"
         passed = False
     if args.log_dir:
-        with open(os.path.join(args.log_dir, name + ".log"), "w") as handle:
+        log_name = name + ("." + reset_seed if reset_seed else "")
+        with open(os.path.join(args.log_dir, log_name + ".log"), "w") as handle:
             handle.write(" ".join(command) + "\n" + output)
-    return name, passed, time.time() - start, output
+    shown = name + ("/" + reset_seed if reset_seed else "")
+    return name, shown, passed, time.time() - start, output
 
 
 def main():
@@ -101,13 +107,13 @@ def main():
 
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name, passed, seconds, output in pool.map(lambda test: run_one(args, test), tests):
+        for name, shown, passed, seconds, output in pool.map(lambda test: run_one(args, test), tests):
             if passed:
                 verdict = "XPASS" if name in known else "PASS"
             else:
                 verdict = "XFAIL" if name in known else "FAIL"
             counts[verdict] += 1
-            print("%-6s %-30s %7.1f s" % (verdict, name, seconds), flush=True)
+            print("%-6s %-30s %7.1f s" % (verdict, shown, seconds), flush=True)
             if verdict == "FAIL":
                 lines = [line for line in output.splitlines() if line.strip()]
                 for line in lines[-12:]:

@@ -202,9 +202,9 @@ Outcome Model::open(const Job& job, const Packet& packet) {
     return fail(kErrLength);
   }
 
-  // Header, checked once its two beats have arrived intact
+  // Header, checked once its two beats have arrived intact and without tlast
   const std::vector<uint8_t>& record = packet.bytes;
-  const bool header_intact = record.size() >= 16 && !(packet.bad_keep && packet.bad_keep_beat < 2);
+  const bool header_intact = record.size() > 16 && !(packet.bad_keep && packet.bad_keep_beat < 2);
   if (header_intact) {
     const int bucket_code = record[2] | (record[3] << 8);
     const bool reserved_zero = record[4] == 0 && record[5] == 0 && record[6] == 0 && record[7] == 0;

@@ -196,6 +196,52 @@ void check_records(std::mt19937_64& rng) {
   }
 }
 
+// Bytes sent before the error beat of an LZ4 error
+void check_error_prefix(std::mt19937_64& rng) {
+  ade::Params params;
+  ade::Model model(params);
+  ade::KeyLoad load;
+  load.ctx = 3;
+  for (auto& byte : load.key) byte = static_cast<uint8_t>(rng());
+  for (auto& byte : load.salt) byte = static_cast<uint8_t>(rng());
+  model.key_load(load);
+  std::array<uint8_t, 32> key = load.key;
+  std::fill(key.begin() + 16, key.end(), 0);
+
+  struct Case {
+    const char* name;
+    size_t length;
+    std::vector<uint8_t> payload;
+    size_t sent;
+  };
+  std::vector<uint8_t> twenty = {0xf4, 5};
+  for (int i = 0; i < 20; ++i) twenty.push_back(static_cast<uint8_t>('a' + i));
+  std::vector<uint8_t> zero_offset = twenty;
+  zero_offset.insert(zero_offset.end(), {0x00, 0x00});
+  std::vector<uint8_t> filled = {0x4f, 'w', 'x', 'y', 'z', 0x04, 0x00, 0x01, 0x10, 'q'};
+  const std::vector<Case> cases = {
+      {"error after 20 bytes", 40, zero_offset, 16},
+      {"error after 16 bytes, L 17", 17, {0xf0, 1, 'a', 'b', 'c', 'd', 'e', 'f', 'g', 'h', 'i', 'j', 'k', 'l', 'm',
+                                          'n', 'o', 'p', 0x00, 0x00}, 16},
+      {"error with out equal to L 16", 16, {0x48, 'w', 'x', 'y', 'z', 0x04, 0x00, 0x10, 'q'}, 8},
+      {"error with out equal to L", 24, filled, 16},
+      {"error at the first token", 0, {0x10, 'a'}, 0},
+      {"error after 7 bytes", 30, {0x70, 1, 2, 3, 4, 5, 6, 7, 0x09, 0x00}, 0},
+  };
+  for (const Case& item : cases) {
+    ade::Job job;
+    job.op = ade::kOpen;
+    job.ctx = 3;
+    ade::Packet packet;
+    packet.bytes = tb::ossl_build_record(3, false, key.data(), load.salt, 1, item.length, 0x01, item.payload, 64);
+    job.length = static_cast<int>(packet.bytes.size());
+    const ade::Outcome outcome = model.open(job, packet);
+    expect(outcome.cpl.err == ade::kErrLz4, std::string("prefix: ") + item.name + ": not an LZ4 error");
+    expect(outcome.prefix_min == item.sent && outcome.prefix_max == item.sent && outcome.bytes.size() == item.sent,
+           std::string("prefix: ") + item.name + ": " + std::to_string(outcome.prefix_max) + " bytes");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -206,6 +252,7 @@ int main() {
   check_compressor(rng, model);
   check_malformed();
   check_records(rng);
+  check_error_prefix(rng);
   std::printf("%s: model_check, %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

@@ -99,7 +99,8 @@ bool Env::chance(double probability) {
 
 void Env::check_quiet_ports(const char* when) {
   if (top_->job_ready || top_->key_ready || top_->seal_in_tready || top_->open_in_tready ||
-      top_->seal_out_tvalid || top_->open_out_tvalid) {
+      top_->seal_out_tvalid || top_->open_out_tvalid || top_->s_axil_awready || top_->s_axil_wready ||
+      top_->s_axil_arready || top_->s_axil_bvalid || top_->s_axil_rvalid) {
     fail("a ready or valid output is high %s", when);
   }
 }
@@ -376,6 +377,16 @@ void Env::schedule_zeroize(int ctx, uint64_t at_cycle) {
   scheduled_cycle_ = at_cycle;
 }
 
+void Env::repredict(bool seal, const std::function<void(Expect&)>& change) {
+  std::deque<Expect>& queue = seal ? seal_expect_ : open_expect_;
+  for (Expect& expect : queue) {
+    change(expect);
+    for (CplExpect& entry : cpl_expect_[seal ? 0 : 1]) {
+      if (entry.id == expect.id) entry.cpl = expect.outcome.cpl;
+    }
+  }
+}
+
 void Env::offer_now() {
   drive_key_port();
   drive_job_port();
@@ -510,12 +521,14 @@ void Env::step() {
     if (!fire) continue;
     last_progress_ = cycle_;
     if (stream.beat == 0) {
+      stream.gap = -1;
       first_in_cycle[stream.packets.front().second] = cycle_;
       if (direction == 0) seal_first_beat_[stream.packets.front().second] = cycle_;
     }
     stream.holding = false;
     ++stream.beat;
     if (stream.beat == beat_count(stream.packets.front().first)) {
+      last_in_cycle[stream.packets.front().second] = cycle_;
       stream.packets.pop_front();
       stream.beat = 0;
     }
@@ -562,7 +575,14 @@ void Env::beat_of(const ade::Packet& packet, size_t beat, uint64_t& data, uint8_
 }
 
 void Env::drive_in_stream(InStream& stream, bool is_seal) {
-  const bool held = is_seal && hold_seal_in;
+  bool held = is_seal && hold_seal_in;
+  if (!stream.holding && !held && !stream.packets.empty() && stream.beat == 0) {
+    if (stream.gap < 0) stream.gap = packet_gap_max > 0 ? static_cast<int>(rng_() % (packet_gap_max + 1)) : 0;
+    if (stream.gap > 0) {
+      --stream.gap;
+      held = true;
+    }
+  }
   if (!stream.holding && !held && !stream.packets.empty() && chance(in_valid_probability)) {
     stream.holding = true;
   }
@@ -814,6 +834,7 @@ void Env::check_packet(bool is_seal, const StreamPacket& packet) {
                 expect.id, packet.bytes.size(), packet.error ? ", error" : "");
   }
   last_out_cycle[expect.id] = packet.last_cycle;
+  first_out_cycle[expect.id] = packet.first_cycle;
   const ade::Outcome& outcome = expect.outcome;
   const std::string job_text = outcome.cpl.str() + " id=" + std::to_string(expect.id);
 

@@ -102,6 +102,7 @@ class Env {
   bool check_independent = true;
   bool poll_completions = true;
   bool hold_seal_in = false;
+  int packet_gap_max = 0;  // idle cycles drawn before the first beat of each input packet
   bool hold_jobs = false;
   bool hold_keys = false;
   bool free_order = false;                   // offer keys and jobs at once, not in submission order
@@ -137,6 +138,8 @@ class Env {
   int out_packet_id(bool seal) const;
   size_t outstanding(bool seal) const { return seal ? seal_expect_.size() : open_expect_.size(); }
   size_t completions_pending() const { return cpl_expect_[0].size() + cpl_expect_[1].size(); }
+  // Change the prediction of outstanding jobs, and their completions with them
+  void repredict(bool seal, const std::function<void(Expect&)>& change);
   void set_granule_floor(int ctx, int granule);
   void check_final_registers();
   int jobs_accepted = 0;
@@ -157,6 +160,8 @@ class Env {
   std::map<int, uint64_t> seal_latency;                 // by job id
   std::map<int, int> seal_bucket;                       // by job id
   std::map<int, uint64_t> first_in_cycle;               // by job id
+  std::map<int, uint64_t> last_in_cycle;                // by job id
+  std::map<int, uint64_t> first_out_cycle;              // by job id
   std::map<int, uint64_t> last_out_cycle;               // by job id
   std::map<int, uint64_t> accept_cycle;                 // by job id
   std::vector<uint64_t> key_accept_cycles;
@@ -173,6 +178,7 @@ class Env {
     size_t beat = 0;
     bool holding = false;
     uint64_t first_cycle = 0;
+    int gap = -1;
   };
 
   struct OutStream {

@@ -328,14 +328,23 @@ struct Shape {
   int granule;
 };
 
-// Seal back to back with no gaps and check that latency depends on L and the bucket alone
-void latency_run(Env& env, const std::vector<Shape>& shapes, int records, bool formula) {
+// Seal with every packet offered back to back and check that latency depends
+// on L and the bucket alone
+void latency_run(Env& env, const std::vector<Shape>& shapes, int records, bool formula, bool open_load = false,
+                 int gap_max = 0) {
   constexpr long kSealConstant = 57;
   env.in_valid_probability = 1.0;
   env.out_ready_probability = 1.0;
   env.job_gap_max = 0;
+  env.packet_gap_max = gap_max;
   env.load_key(random_key(env, 20, false));
   env.load_key(random_key(env, 21, true));
+  ade::Model shadow(env.model().params());
+  const ade::KeyLoad open_key = random_key(env, 22, true);
+  if (open_load) {
+    env.load_key(open_key);
+    shadow.key_load(open_key);
+  }
 
   std::vector<int> ids;
   std::map<int, size_t> lengths;
@@ -344,6 +353,20 @@ void latency_run(Env& env, const std::vector<Shape>& shapes, int records, bool f
     const int kind = static_cast<int>(i / shapes.size());
     ids.push_back(env.seal(20 + kind % 2, make_data(env.rng(), kind, shape.length), shape.granule));
     lengths[ids.back()] = shape.length;
+
+    // Opens of every kind on the other stream, some of them failing
+    if (open_load) {
+      ade::Job job;
+      job.op = ade::kSeal;
+      job.ctx = 22;
+      job.length = static_cast<int>(env.rng()() % 6000);
+      job.granule = static_cast<int>(env.rng()() % 4);
+      ade::Packet packet;
+      packet.bytes = make_data(env.rng(), i, job.length);
+      std::vector<uint8_t> record = shadow.seal(job, packet).bytes;
+      if (i % 5 == 4) record[record.size() - 1] ^= 0x20;
+      env.open(22, record);
+    }
   }
   if (!env.run_until_idle()) return;
 
@@ -391,5 +414,7 @@ TB_TEST(seal_latency) { latency_run(env, kShapes, 120, false); }
 TB_TEST(seal_latency_formula) { latency_run(env, kShapes, 42, true); }
 TB_TEST(seal_latency_long) { latency_run(env, kShapes, 1200, false); }
 TB_TEST(seal_latency_1000) { latency_run(env, {{1000, 2}}, 1000, false); }
+TB_TEST(seal_latency_open_load) { latency_run(env, kShapes, 42, true, true); }
+TB_TEST(dr10_latency_gaps) { latency_run(env, kShapes, 42, true, false, 40); }
 
 }  // namespace tb

@@ -137,8 +137,15 @@ TB_TEST(framing_open_beats) {
       bad_then_good(packet);
     }
   }
+  env.run_until_idle();
+}
 
-  // A bad header is reported as HEADER once the first two beats are whole
+// A bad header is reported as HEADER once the first two beats are whole
+TB_TEST(framing_open_header) {
+  const ade::KeyLoad key = random_key(env, 4, false);
+  env.load_key(key);
+  ade::Model shadow(env.model().params());
+  shadow.key_load(key);
   std::vector<uint8_t> record =
       shadow.seal(make_seal_job(4, 50, 0), make_packet(random_bytes(env.rng(), 50))).bytes;
   std::vector<uint8_t> bad_header = record;
@@ -352,6 +359,54 @@ TB_TEST(auth_last_beat_stall) {
 }
 
 // ============================================================================
+// Verdict timing of passing and failing records
+// ============================================================================
+
+// Each record is opened alone, so the first open_out beat follows the verdict
+TB_TEST(open_verdict_timing) {
+  const ade::KeyLoad key = random_key(env, 15, true);
+  env.load_key(key);
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  if (!env.run_until_idle()) return;
+
+  std::map<long, int> pass_delays;
+  std::map<long, int> fail_delays;
+  const size_t lengths[] = {0, 40, 500, 3000, 12000};
+  for (size_t length : lengths) {
+    const auto data = random_bytes(env.rng(), length);
+    const std::vector<uint8_t> record = valid_record(key, 15, length, 0x00, data, 64, env.rng()());
+    std::vector<uint8_t> last_bad = record;
+    last_bad.back() ^= 0x01;
+    std::vector<uint8_t> first_bad = record;
+    first_bad[16] ^= 0x80;
+    const std::vector<uint8_t>* records[] = {&record, &last_bad, &first_bad};
+    for (int kind = 0; kind < 3; ++kind) {
+      const int id = env.open(15, *records[kind]);
+      if (!env.run_until_idle()) return;
+      const long delay = static_cast<long>(env.first_out_cycle[id]) - static_cast<long>(env.last_in_cycle[id]);
+      if (kind != 0 || length != 0) ++(kind == 0 ? pass_delays : fail_delays)[delay];
+      std::printf("verdict: L %5zu %-14s first open_out beat %ld cycles after the last open_in beat\n", length,
+                  kind == 0 ? "pass" : kind == 1 ? "bad last beat" : "bad first beat", delay);
+    }
+  }
+
+  // The verdict is fixed, so every failure ends at one delay and every pass starts at one
+  if (fail_delays.size() != 1) env.fail("verdict: failing records took %zu different delays", fail_delays.size());
+  if (pass_delays.size() != 1) env.fail("verdict: passing raw records took %zu different delays", pass_delays.size());
+  if (!fail_delays.empty() && !pass_delays.empty()) {
+    std::printf("verdict: error beat %ld cycles, first data beat %ld cycles after the last open_in beat\n",
+                fail_delays.begin()->first, pass_delays.begin()->first);
+
+    // A failed record's status takes as many cycles as a pass would
+    if (fail_delays.begin()->first != pass_delays.begin()->first) {
+      env.fail("verdict: error beat at %ld cycles, a passing raw record starts at %ld",
+               fail_delays.begin()->first, pass_delays.begin()->first);
+    }
+  }
+}
+
+// ============================================================================
 // Malformed LZ4 under a valid tag
 // ============================================================================
 
@@ -555,7 +610,7 @@ TB_TEST(seq_wrap_interleave) {
   if ((state & 3) != 3) env.fail("wrap: CTX_STATE 0x%x, expected LOCKED", state);
   if (seq_lo != 0xffffffffu || seq_hi != 0xffffffffu) env.fail("wrap: CTX_SEQ 0x%08x%08x", seq_hi, seq_lo);
 
-  // Locked: seals fail, every earlier record still opens
+  // Seals fail once locked, and every earlier record still opens
   env.open(ctx, env.sealed_records[third]);
   env.seal(ctx, random_bytes(env.rng(), 64), 1);
   env.open(ctx, env.sealed_records[last]);
@@ -688,6 +743,58 @@ TB_TEST(open_fuzz) {
   }
   std::printf("fuzz: random %d, lz4-like %d, liblz4 %d, mutated liblz4 %d\n", kinds[0], kinds[1], kinds[2], kinds[3]);
   env.run_until_idle(50000000);
+}
+
+// ============================================================================
+// Matches ending at every offset of a window
+// ============================================================================
+
+// Records of one length with a copy that ends at each byte of a window, back
+// to back, so their latencies must also agree
+TB_TEST(dr07_match_ends) {
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.job_gap_max = 0;
+  env.load_key(random_key(env, 16, false));
+  std::mt19937_64& rng = env.rng();
+  constexpr size_t kLength = 600;
+
+  std::vector<int> ids;
+  for (int round = 0; round < 3; ++round) {
+    for (size_t end = 0; end < 8; ++end) {
+      for (size_t span = 16; span <= 40; span += 8) {
+        std::vector<uint8_t> data = random_bytes(rng, 64);
+        const size_t start = 64 + rng() % 8;
+        data.resize(start);
+        const size_t copy_end = ((start + span) & ~size_t{7}) + end;
+        for (size_t k = start; k < copy_end; ++k) data.push_back(data[k - start + round]);
+        while (data.size() < kLength) {
+          const auto filler = random_bytes(rng, 5 + rng() % 20);
+          data.insert(data.end(), filler.begin(), filler.end());
+          const size_t from = rng() % (data.size() - 24);
+          const size_t run = 8 + rng() % 16;
+          for (size_t k = 0; k < run; ++k) data.push_back(data[from + k]);
+        }
+        data.resize(kLength);
+        ids.push_back(env.seal(16, data, 0));
+      }
+    }
+  }
+  if (!env.run_until_idle()) return;
+
+  std::map<int, uint64_t> by_bucket;
+  for (int id : ids) {
+    if (!env.seal_latency.count(id)) continue;
+    auto first = by_bucket.emplace(env.seal_bucket[id], env.seal_latency[id]);
+    if (first.first->second != env.seal_latency[id]) {
+      env.fail("dr07: job %d bucket %d took %llu cycles, another %llu", id, env.seal_bucket[id],
+               static_cast<unsigned long long>(env.seal_latency[id]),
+               static_cast<unsigned long long>(first.first->second));
+    }
+  }
+  for (const auto& entry : by_bucket) {
+    std::printf("dr07: bucket %d, latency %llu\n", entry.first, static_cast<unsigned long long>(entry.second));
+  }
 }
 
 // ============================================================================

@@ -38,6 +38,19 @@ uint32_t read_ctx(Env& env, int ctx, uint32_t address) {
   return env.reg_read(address);
 }
 
+// Poll CTX_STATE until no load is pending or in setup
+void wait_setup(Env& env, int ctx) {
+  const bool polling = env.poll_completions;
+  env.poll_completions = false;
+  env.run_until([&] { return env.axi_idle(); }, 1000);
+  env.reg_write(kRegCtxSel, static_cast<uint32_t>(ctx));
+  for (int i = 0; i < 5000; ++i) {
+    const uint32_t state = env.reg_read(kRegCtxState);
+    if ((state & 3) != 1 && ((state >> 5) & 1) == 0) break;
+  }
+  env.poll_completions = polling;
+}
+
 // Wait for the completion poll to drain and stop it
 void quiet_axi(Env& env) {
   env.poll_completions = false;
@@ -59,7 +72,7 @@ struct TimedWrite {
   uint64_t handshake() const { return std::max(aw_cycle, w_cycle); }
 };
 
-// Hooks that drive one timed write; extra runs on every drive with the cycle being prepared
+// Hooks that drive one timed write, with extra called for every cycle being prepared
 void install_timed_write(Env& env, std::shared_ptr<TimedWrite> write,
                          std::function<void(uint64_t)> on_handshake = nullptr,
                          std::function<void(uint64_t)> extra = nullptr) {
@@ -185,7 +198,7 @@ TB_TEST(regs_same_cycle) {
   };
 
   same_cycle(kRegCtrl, 0x00000502, 0x3, 0x502);
-  same_cycle(kRegCtrl, 0xfffff0fc | 0x3, 0x502, 0xf03);
+  same_cycle(kRegCtrl, 0xffffffff, 0x502, 0xf03);
   env.reg_write(kRegCtrl, 0x3);
   same_cycle(kRegCtxSel, 7, 0, 7);
   same_cycle(kRegCtxGran, 2, 0, 2);
@@ -196,7 +209,7 @@ TB_TEST(regs_same_cycle) {
   env.reg_write(kRegCtxGran, 0);
   env.model().set_granule_floor(7, 0);
 
-  // IRQ_STATUS: the read sees the bits the same write clears
+  // Same-cycle read of the IRQ_STATUS bits being cleared
   env.sample_hook = nullptr;
   env.poll_completions = true;
   env.load_key(random_key(env, 3, false));
@@ -521,9 +534,10 @@ TB_TEST(regs_err_counts) {
 
   // Two seals queued behind disabled dispatch, then zeroized
   env.reg_write(kRegCtrl, 0x2);
+  const int accepted = env.jobs_accepted;
   env.seal(1, random_bytes(env.rng(), 10), 0);
   env.seal(1, random_bytes(env.rng(), 10), 0);
-  env.run_until([&] { return env.jobs_accepted >= 16; }, 5000);
+  env.run_until([&] { return env.jobs_accepted >= accepted + 2; }, 5000);
   env.zeroize(1, false);
   env.reg_write(kRegCtrl, 0x3);
   if (!env.run_until_idle()) return;
@@ -534,6 +548,121 @@ TB_TEST(regs_err_counts) {
     if (value != static_cast<uint32_t>(expected[code]) || env.err_counts[code] != expected[code]) {
       env.fail("ERR_COUNT%d reads %u, %d completions seen, %d planned", code, value, env.err_counts[code], expected[code]);
     }
+  }
+}
+
+// ============================================================================
+// Interrupt event against a clear of its bit
+// ============================================================================
+
+// A completion sets IRQ_STATUS.CPL in the cycle irq rises. The clear is placed
+// around that cycle, after its own latency was measured on the falling irq.
+TB_TEST(irq_w1c_race) {
+  const int ctx = 42;
+  env.job_gap_max = 0;
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.load_key(random_key(env, ctx, false));
+  if (!env.run_until_idle()) return;
+  wait_setup(env, ctx);
+  quiet_axi(env);
+  env.reg_write(kRegCtrl, 0x3 | (0x1 << 8));
+  env.reg_write(kRegIrqStatus, 0xf);
+
+  // First beat to the rise of irq, and the clear's own latency
+  const int first = env.seal(ctx, random_bytes(env.rng(), 200), 0);
+  env.run_until([&] { return env.irq(); }, 20000);
+  const uint64_t event = env.cycle();
+  env.run_until([&] { return env.accept_cycle.count(first) && env.completions_pending() == 1; }, 100);
+  const long to_event = static_cast<long>(event) - static_cast<long>(env.first_in_cycle[first]);
+  auto clear = std::make_shared<TimedWrite>();
+  clear->address = kRegIrqStatus;
+  clear->data = 0x1;
+  clear->offer_cycle = env.cycle() + 2;
+  install_timed_write(env, clear);
+  uint64_t fall = 0;
+  env.run_until([&] {
+    if (!env.irq() && fall == 0) fall = env.cycle();
+    return clear->b_done && fall != 0;
+  }, 200);
+  remove_hooks(env);
+  const long clear_latency = static_cast<long>(fall) - static_cast<long>(clear->handshake());
+  std::printf("irq: completion %ld cycles after the first beat, a clear counts %ld cycles after its handshake\n",
+              to_event, clear_latency);
+  env.poll_completions = true;
+  if (!env.run_until_idle()) return;
+  quiet_axi(env);
+
+  std::map<long, bool> outcome;
+  for (long shift = -2; shift <= 2; ++shift) {
+    env.reg_write(kRegIrqStatus, 0xf);
+    const int id = env.seal(ctx, random_bytes(env.rng(), 200), 0);
+    env.run_until([&] { return env.first_in_cycle.count(id) != 0; }, 20000);
+    auto write = std::make_shared<TimedWrite>();
+    write->address = kRegIrqStatus;
+    write->data = 0x1;
+    write->offer_cycle = env.first_in_cycle[id] + to_event - clear_latency + shift;
+    uint64_t rise = 0;
+    install_timed_write(env, write);
+    env.run_until([&] {
+      if (env.irq() && rise == 0) rise = env.cycle();
+      return write->b_done && env.completions_pending() == 1 && env.cycle() > write->offer_cycle + 20;
+    }, 20000);
+    remove_hooks(env);
+    const uint32_t status = env.reg_read(kRegIrqStatus);
+    const long seen = static_cast<long>(write->handshake()) + clear_latency - static_cast<long>(rise);
+    const bool kept = (status & 1) != 0;
+    std::printf("irq: clear %+ld cycles from the event leaves CPL %d\n", seen, kept);
+    if (rise == 0) {
+      env.fail("irq: no rise for the completion of job %d", id);
+    } else if (kept != (seen <= 0)) {
+      env.fail("irq: a clear %+ld cycles from the event left CPL %d", seen, kept);
+    }
+    outcome[seen] = kept;
+    env.poll_completions = true;
+    if (!env.run_until_idle()) return;
+    quiet_axi(env);
+  }
+  if (!outcome.count(0)) env.fail("irq: no clear landed in the cycle of the event");
+  env.reg_write(kRegCtrl, 0x3);
+  env.poll_completions = true;
+  env.load_key(random_key(env, ctx, true));
+  env.seal(ctx, random_bytes(env.rng(), 20), 0);
+  env.run_until_idle();
+}
+
+// ============================================================================
+// Granule floor read at dispatch
+// ============================================================================
+
+TB_TEST(granule_at_dispatch) {
+  const int ctx = 43;
+  const ade::Params params = env.model().params();
+  env.load_key(random_key(env, ctx, true));
+  if (!env.run_until_idle()) return;
+
+  const int floors[] = {3, 1, 0};
+  for (int floor : floors) {
+    env.reg_write(kRegCtrl, 0x2);
+    const int accepted = env.jobs_accepted;
+    for (int i = 0; i < 3; ++i) env.seal(ctx, random_bytes(env.rng(), 40 + 100 * i), i % 2);
+    env.run_until([&] { return env.jobs_accepted >= accepted + 3; }, 5000);
+    env.set_granule_floor(ctx, floor);
+
+    // The queued seals take the new floor when they are dispatched
+    env.repredict(true, [&](Expect& expect) {
+      if (expect.job.ctx != ctx) return;
+      ade::Model model(params);
+      ade::KeyLoad key = expect.key;
+      key.seq = expect.outcome.seq;
+      model.key_load(key);
+      model.set_granule_floor(ctx, floor);
+      ade::Packet packet;
+      packet.bytes = expect.outcome.plaintext;
+      expect.outcome = model.seal(expect.job, packet);
+    });
+    env.reg_write(kRegCtrl, 0x3);
+    if (!env.run_until_idle()) return;
   }
 }
 
@@ -750,14 +879,13 @@ void reset_round(Env& env, int round, const char* what) {
   const ade::KeyLoad again = random_key(env, ctx, false);
   env.load_key(again);
   const int job = env.seal(ctx, random_bytes(env.rng(), 16), 1);
-  const int open_job = env.open(0, random_bytes(env.rng(), 96));
+  env.open(0, random_bytes(env.rng(), 96));
   env.offer_now();
   env.run_until([&] { return env.jobs_accepted == 2; }, 10000);
   if (env.key_accept_cycles.empty() || env.key_accept_cycles.back() != ready_cycle + 1 ||
       env.accept_cycle[job] != ready_cycle + 1) {
     env.fail("reset %s: key or job offered right after STATUS.READY was not taken at once", what);
   }
-  (void)open_job;
   env.free_order = false;
   env.poll_completions = true;
   env.run_until_idle();
@@ -783,7 +911,8 @@ TB_TEST(reset_ports) {
     const auto data = ade::corpus_text(env.rng()(), 4000);
     env.open(4, shadow.seal(make_seal_job(4, data.size(), 0), make_packet(data)).bytes);
   }
-  env.run_until([&] { return env.out_beats[1] > 100; }, 50000);
+  const uint64_t open_beats = env.out_beats[1];
+  env.run_until([&] { return env.out_beats[1] > open_beats + 100; }, 50000);
   reset_round(env, 1, "mid open");
 
   // Key setup, then the slot must read EMPTY
@@ -815,6 +944,7 @@ TB_TEST(zeroize_accept_race) {
   env.job_gap_max = 0;
   env.load_key(random_key(env, ctx, false));
   if (!env.run_until_idle()) return;
+  wait_setup(env, ctx);
   quiet_axi(env);
 
   // Latency of a register write to the irq output, with SETUP_DONE set
@@ -836,12 +966,13 @@ TB_TEST(zeroize_accept_race) {
     env.reg_write(kRegCtrl, 0x3);
   }
 
-  // The key port shows which cycle the zeroize counts in: a load taken before it
-  // is dropped, a load from that cycle on survives
+  // A key load taken before the zeroize counts is dropped, and one taken from
+  // that cycle on survives, which shows the cycle
   std::map<long, bool> survives;
   for (long delta = -3; delta <= 5; ++delta) {
     env.load_key(random_key(env, ctx, false));
     if (!env.run_until_idle()) return;
+    wait_setup(env, ctx);
     quiet_axi(env);
     env.hold_keys = true;
     env.load_key(random_key(env, ctx, true));
@@ -883,12 +1014,13 @@ TB_TEST(zeroize_accept_race) {
   const long zeroize_at = first_survivor;
   std::printf("zeroize: the write counts %ld cycles after its handshake\n", zeroize_at);
 
-  // Jobs offered around that cycle: before it they are killed, from it on they see EMPTY
+  // Jobs taken before that cycle are killed, and from it on they see EMPTY
   for (long delta = -3; delta <= 3; ++delta) {
     for (int op = 0; op < 2; ++op) {
       const ade::KeyLoad key = random_key(env, ctx, op == 1);
       env.load_key(key);
       if (!env.run_until_idle()) return;
+      wait_setup(env, ctx);
       quiet_axi(env);
       env.hold_jobs = true;
       const int id = op == 0 ? env.seal(ctx, random_bytes(env.rng(), 100), 0)
@@ -936,6 +1068,7 @@ TB_TEST(zeroize_stages) {
   shadow.key_load(other_key);
   ade::KeyLoad key = random_key(env, ctx, false);
   env.load_key(key);
+  env.set_granule_floor(ctx, 1);
   if (!env.run_until_idle()) return;
 
   // Queued
@@ -967,7 +1100,7 @@ TB_TEST(zeroize_stages) {
   env.zeroize(ctx, false);
   if (!env.run_until_idle()) return;
 
-  // Output phase: the packet is cut, later jobs of the context send nothing
+  // Output phase, where the packet is cut and later jobs of the context send nothing
   key = random_key(env, ctx, true);
   env.load_key(key);
   env.out_ready_probability = 0.7;
@@ -983,6 +1116,9 @@ TB_TEST(zeroize_stages) {
   std::printf("zeroize: cut packet had %llu beats at the write, %llu at its response\n",
               static_cast<unsigned long long>(at_zeroize - beats_before),
               static_cast<unsigned long long>(after_write - beats_before));
+
+  // The zeroizes left the granule floor alone
+  if (read_ctx(env, ctx, kRegCtxGran) != 1) env.fail("zeroize changed the granule floor of context %d", ctx);
 
   // Open after decryption began, then opens in both buffers pass
   key = random_key(env, ctx, false);
@@ -1003,6 +1139,36 @@ TB_TEST(zeroize_stages) {
     env.open(ctx, valid_record(key, ctx, data.size(), 0x01, lz4_reference_block(data, Lz4Mode::kHc), 64, 80 + i));
   }
   env.run_until_idle();
+}
+
+// Killed jobs skip the NO_KEY and LOCKED checks but keep LENGTH
+TB_TEST(zeroize_dispatch_order) {
+  const ade::Params& params = env.model().params();
+  const int empty = 35;
+  const int locked = 36;
+  const int untouched = 37;
+  const int untouched_locked = 38;
+  env.load_key(random_key(env, locked, true, true));
+  env.load_key(random_key(env, untouched_locked, false, true));
+  if (!env.run_until_idle()) return;
+
+  const size_t too_long = static_cast<size_t>(params.max_record) + 1;
+  const int pairs[2][2] = {{empty, untouched}, {locked, untouched_locked}};
+  for (const auto& pair : pairs) {
+    env.reg_write(kRegCtrl, 0x0);
+    const int accepted = env.jobs_accepted;
+    for (int ctx : pair) {
+      env.seal(ctx, random_bytes(env.rng(), 20), 0);
+      env.submit(make_seal_job(ctx, too_long, 0), make_packet(random_bytes(env.rng(), too_long)));
+      env.submit(make_open_job(ctx, 100), make_packet(random_bytes(env.rng(), 100)));
+      env.submit(make_open_job(ctx, 96), make_packet(random_bytes(env.rng(), 96)));
+    }
+    env.seal(pair[0] + params.num_ctx, random_bytes(env.rng(), 20), 0);
+    env.run_until([&] { return env.jobs_accepted >= accepted + 9; }, 20000);
+    env.zeroize(pair[0], false);
+    env.reg_write(kRegCtrl, 0x3);
+    if (!env.run_until_idle()) return;
+  }
 }
 
 // Zeroize while a load is set up, and while a load is held behind a job
@@ -1040,7 +1206,7 @@ TB_TEST(zeroize_key_setup) {
     std::printf("zeroize: written %llu cycles after the load\n", static_cast<unsigned long long>(env.cycle() - accepted));
     env.run_cycles(20);
     const uint32_t state = read_ctx(env, ctx, kRegCtxState);
-    if ((state & 0x23) != 0) env.fail("zeroize during setup: CTX_STATE 0x%x, expected EMPTY", state);
+    if ((state & 0x33) != 0) env.fail("zeroize during setup: CTX_STATE 0x%x, expected EMPTY", state);
     env.poll_completions = true;
     env.seal(ctx, random_bytes(env.rng(), 30), 0);
     if (!env.run_until_idle()) return;
@@ -1048,11 +1214,14 @@ TB_TEST(zeroize_key_setup) {
 
   // A load held behind a dispatched job is dropped by the zeroize
   const ade::KeyLoad first = random_key(env, ctx, false);
+  const int loads_before = env.key_loads_accepted;
+  const int jobs_before = env.jobs_accepted;
   env.load_key(first);
   env.hold_seal_in = true;
   env.seal(ctx, random_bytes(env.rng(), 200), 0);
   env.load_key(random_key(env, ctx, true));
-  env.run_until([&] { return env.key_loads_accepted >= 6 && env.jobs_accepted >= 4; }, 20000);
+  env.run_until([&] { return env.key_loads_accepted >= loads_before + 2 && env.jobs_accepted >= jobs_before + 1; },
+                20000);
   env.run_cycles(50);
   const uint32_t pending = read_ctx(env, ctx, kRegCtxState);
   if (((pending >> 5) & 1) == 0) env.fail("CTX_STATE 0x%x with a load held behind a job, LOAD_PENDING clear", pending);
@@ -1060,7 +1229,7 @@ TB_TEST(zeroize_key_setup) {
   env.hold_seal_in = false;
   if (!env.run_until_idle()) return;
   const uint32_t state = read_ctx(env, ctx, kRegCtxState);
-  if ((state & 0x23) != 0) env.fail("held load survived a zeroize: CTX_STATE 0x%x", state);
+  if ((state & 0x33) != 0) env.fail("held load survived a zeroize: CTX_STATE 0x%x", state);
 
   // A later load works
   const ade::KeyLoad last = random_key(env, ctx, true);
@@ -1139,20 +1308,18 @@ TB_TEST(dr04_key_interleave) {
   env.reg_write(kRegCtrl, 0x3);
   if (!env.run_until_idle()) return;
 
-  // Dispatched: the load waits for the old seal, other contexts keep flowing
+  // Dispatched, where the load waits for the old seal and other contexts keep flowing
   env.hold_seal_in = true;
   env.seal(ctx, random_bytes(env.rng(), 200), 1);
   env.load_key(keys[2]);
-  env.open(ctx, record(keys[2], ctx, 300));
-  const int before = env.completions_checked;
   const int flowing = env.open(other, record(other_key, other, 800));
+  env.open(ctx, record(keys[2], ctx, 300));
   env.run_until([&] { return env.last_out_cycle.count(flowing) != 0; }, 30000);
   if (!env.last_out_cycle.count(flowing)) env.fail("dr04: an open of another context waited for the held load");
   env.hold_seal_in = false;
   if (!env.run_until_idle()) return;
-  (void)before;
 
-  // Mid-record: a seal is taking its input when the load arrives
+  // Mid-record, with a seal taking its input when the load arrives
   env.in_valid_probability = 1.0;
   const int running = env.seal(ctx, ade::corpus_text(env.rng()(), 12000), 0);
   env.open(ctx, record(keys[2], ctx, 600));
@@ -1170,6 +1337,49 @@ TB_TEST(dr04_key_interleave) {
     if (i % 2 == 0) env.load_key(random_key(env, other, i & 2));
     env.open(ctx, record(keys[3], ctx, 300));
   }
+  env.run_until_idle();
+}
+
+// ============================================================================
+// Completion credit with both directions
+// ============================================================================
+
+// The host reads no completion until the job port has been stalled for a while
+TB_TEST(dr14_cpl_credit) {
+  const ade::KeyLoad key = random_key(env, 40, true);
+  env.load_key(key);
+  env.load_key(random_key(env, 41, false));
+  if (!env.run_until_idle()) return;
+  quiet_axi(env);
+  env.in_valid_probability = 1.0;
+  env.job_gap_max = 0;
+
+  for (int i = 0; i < 12; ++i) {
+    env.seal(41, random_bytes(env.rng(), 40 + 30 * i), i % 4);
+    env.open(40, valid_record(key, 40, 100, 0x00, random_bytes(env.rng(), 100), 64, i));
+  }
+  uint64_t ready_cycles = 0;
+  env.sample_hook = [&]() { ready_cycles += env.dut()->job_ready; };
+  env.run_cycles(20000);
+  const uint64_t stalled_from = env.cycle();
+  ready_cycles = 0;
+  env.run_cycles(2000);
+  env.sample_hook = nullptr;
+  if (env.jobs_accepted != 16) env.fail("dr14: %d jobs accepted with no completion read, expected 16", env.jobs_accepted);
+  if (ready_cycles != 0) env.fail("dr14: job_ready high in %llu cycles after credit ran out", static_cast<unsigned long long>(ready_cycles));
+  const uint32_t status = env.reg_read(kRegStatus);
+  if (((status >> 8) & 0x1f) != 16) env.fail("dr14: STATUS.CPL_COUNT %u, expected 16", (status >> 8) & 0x1f);
+
+  // Each popped completion returns one credit
+  env.poll_completions = true;
+  const int read_before = env.completions_checked;
+  env.run_until([&] { return env.completions_checked > read_before; }, 2000);
+  const uint64_t popped = env.cycle();
+  env.run_until([&] { return env.jobs_accepted > 16; }, 2000);
+  std::printf("dr14: stalled from %llu, first pop at %llu, next job taken at %llu\n",
+              static_cast<unsigned long long>(stalled_from), static_cast<unsigned long long>(popped),
+              static_cast<unsigned long long>(env.cycle()));
+  if (env.jobs_accepted <= 16) env.fail("dr14: no job accepted after a completion was popped");
   env.run_until_idle();
 }
 
