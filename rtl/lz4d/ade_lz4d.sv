@@ -110,8 +110,15 @@ module ade_lz4d
   logic free_now;
   logic rec_end;
 
+  // A released error waits ERR_HOLD cycles before its error beat, so that it
+  // leaves when the first beat of a passing raw record would.
+  localparam int ERR_HOLD = 4;
+  localparam int HOLD_W = $clog2(ERR_HOLD + 1);
+
+  logic [HOLD_W-1:0] hold_q;
+
   assign rec_kill = busy_q && ctl_all_zeroize_valid && (ctl_all_zeroize_ctx == rec_ctx_q) &&
-                    !stop_q && !copy_ctl_done;
+                    !stop_q && (hold_q == '0) && !copy_ctl_done;
   assign free_now = busy_q && !freed_q && parse_ctl_idle;
   assign rec_end = busy_q && (cpl_seen_q || lz4d_ctl_cpl_valid) && (freed_q || free_now);
 
@@ -129,17 +136,23 @@ module ade_lz4d
       stop_err_q <= ERR_OK;
       freed_q    <= 1'b0;
       cpl_seen_q <= 1'b0;
+      hold_q     <= '0;
     end else if (rel_take) begin
       busy_q     <= 1'b1;
       rec_ctx_q  <= obuf_lz4d_rel.ctx;
       rec_tag_q  <= obuf_lz4d_rel.tag;
       rec_len_q  <= (rel_err == ERR_OK) ? REC_LEN_W'(obuf_lz4d_rel.inner_len) : '0;
       rec_buf_q  <= obuf_lz4d_rel.buf_sel;
-      stop_q     <= (rel_err != ERR_OK);
+      stop_q     <= 1'b0;
       stop_err_q <= rel_err;
       freed_q    <= 1'b0;
       cpl_seen_q <= 1'b0;
+      hold_q     <= (rel_err != ERR_OK) ? HOLD_W'(ERR_HOLD) : '0;
     end else if (busy_q) begin
+      if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+        if (hold_q == HOLD_W'(1)) stop_q <= 1'b1;
+      end
       if (rec_kill) begin
         stop_q     <= 1'b1;
         stop_err_q <= ERR_ZEROIZED;
