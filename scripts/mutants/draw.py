@@ -12,7 +12,7 @@ import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-FIELDS = ["id", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "result"]
 
 # ----------------------------------------------------------------------------
 # Line classes
@@ -77,16 +77,31 @@ def right_side(code):
     return 0
 
 
+def in_index_or_width(code, at):
+    # A number inside a bit select or a cast width changes a type, not a value.
+    if code[:at].count("[") > code[:at].count("]"):
+        return True
+    depth = 0
+    for index in range(at, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth < 0:
+            if code[index + 1 : index + 2] == "'":
+                return True
+            depth = 0
+    return False
+
+
 def off_by_one(code, enums):
     # Only the right side changes, so no mutant moves the target of a write.
     pattern = re.compile(r"(\d+'d)(\d+)|(?<![\w'])()(\d+)(?![\w'])")
-    match = pattern.search(code, right_side(code))
-    if not match:
-        return None
-    prefix = match.group(1) or ""
-    value = int(match.group(2) or match.group(4))
-    new = prefix + str(value + 1 if value == 0 else value - 1)
-    return code[: match.start()] + new + code[match.end() :]
+    for match in pattern.finditer(code, right_side(code)):
+        if in_index_or_width(code, match.start()):
+            continue
+        prefix = match.group(1) or ""
+        value = int(match.group(2) or match.group(4))
+        new = prefix + str(value + 1 if value == 0 else value - 1)
+        return code[: match.start()] + new + code[match.end() :]
+    return None
 
 
 def swap_compare(code, enums):
@@ -201,8 +216,29 @@ def candidates(root, patterns):
         with open(path) as handle:
             lines = handle.read().split("\n")
         enums = enum_items("\n".join(lines))
+        in_type = False
+        reset_depth = 0
         for number, line in enumerate(lines, start=1):
             code, _ = split_comment(line)
+
+            # Reset branches are skipped, because most reset values are written
+            # again before use and such a mutant is equivalent.
+            if reset_depth:
+                reset_depth += len(re.findall(r"\bbegin\b", code))
+                reset_depth -= len(re.findall(r"\bend\b", code))
+                continue
+            if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b", code):
+                reset_depth = 1
+                continue
+
+            # Type bodies are skipped, because a changed encoding does not build.
+            if re.search(r"\btypedef\s+(enum|struct|union)\b", code):
+                in_type = "}" not in code
+                continue
+            if in_type:
+                in_type = "}" not in code
+                continue
+
             if not code.strip() or SKIP.match(code) or "rst_n" in code:
                 continue
             if not any(operator(code, enums) for operator in OPERATORS):
@@ -236,7 +272,7 @@ def mutate(root, entry, order):
         operator = OPERATORS[(order + step) % len(OPERATORS)]
         new = operator(code, enums)
         if new is not None and new != code:
-            return relative, int(number), line, new + comment
+            return relative, int(number), line, new + comment, operator.__name__
     return None
 
 # ----------------------------------------------------------------------------
@@ -286,14 +322,17 @@ def main():
         drawn += shuffle([e for e in control if e not in drawn],
                          args.count - len(drawn), args.random_source)
 
+    control_set = set(control)
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for order, entry in enumerate(drawn):
-        mutant = mutate(args.root, entry, next_id + order)
+    for entry in drawn:
+        mutant = mutate(args.root, entry, next_id)
         if mutant is None:
             continue
-        relative, number, old, new = mutant
-        rows.append({"id": next_id, "file": relative, "line": number,
-                     "old": old, "new": new, "test": ""})
+        relative, number, old, new, operator = mutant
+        rows.append({"id": next_id, "unit": relative.split("/")[1], "file": relative,
+                     "line": number, "old": old, "new": new, "operator": operator,
+                     "class": "control" if entry in control_set else "data",
+                     "test": "", "result": ""})
         next_id += 1
 
     write_table(args.table, rows)

@@ -12,16 +12,21 @@ limit="${MUTANT_TIMEOUT:-900}"
 build_check="${MUTANT_BUILD:-verilator --lint-only -Wno-fatal --top-module ade_cte_top -f rtl/build_default.f -F rtl/ade_sim.f}"
 
 if [ $# -ne 1 ]; then
-  echo "usage: run.sh ID   (MUTANT_TABLE, MUTANT_TIMEOUT, MUTANT_WORK, MUTANT_KEEP)" >&2
+  echo "usage: run.sh ID   (MUTANT_TABLE, MUTANT_TEST, MUTANT_TIMEOUT, MUTANT_WORK, MUTANT_KEEP)" >&2
   exit 2
 fi
 id="$1"
+case "$table" in
+  /*) ;;
+  *) table="$PWD/$table" ;;
+esac
+start=$SECONDS
 
-# Results: killed exits 0, survived 1, anything else 2 and is no kill.
+# Killed, proved and waived rows exit 0, a survivor 1, anything else 2.
 report() {
-  echo "mutant $id: $1"
+  echo "mutant $id: $1 ($((SECONDS - start)) s)"
   case "$1" in
-    killed) exit 0 ;;
+    killed | proved* | waived*) exit 0 ;;
     survived) exit 1 ;;
     *) exit 2 ;;
   esac
@@ -32,14 +37,16 @@ report() {
 # ----------------------------------------------------------------------------
 
 work="${MUTANT_WORK:-$(mktemp -d)}"
+mkdir -p "$work"
+work="$(cd "$work" && pwd)"
 case "$work/" in
   "$root"/*) echo "run.sh: the copy must lie outside $root" >&2; exit 2 ;;
 esac
 copy="$work/mutant_$id"
-rm -rf "$copy"
+rm -rf "$copy" "$copy.build"
 mkdir -p "$copy"
 if [ "${MUTANT_KEEP:-0}" != 1 ]; then
-  trap 'rm -rf "$copy"' EXIT
+  trap 'rm -rf "$copy" "$copy.build"' EXIT
 fi
 
 tar -C "$root" --exclude=./.git --exclude=./build -cf - . | tar -C "$copy" -xf -
@@ -48,8 +55,9 @@ tar -C "$root" --exclude=./.git --exclude=./build -cf - . | tar -C "$copy" -xf -
 # Mutation
 # ----------------------------------------------------------------------------
 
-# The row is applied only where its line still reads as the old text.
-test_args="$(python3 - "$table" "$id" "$copy" <<'EOF'
+# The row is applied where its line still reads as the old text. A line that
+# has moved is found again only where the old text is unique in its file.
+row="$(python3 - "$table" "$id" "$copy" <<'EOF'
 import csv, sys
 table, wanted, copy = sys.argv[1:]
 with open(table, newline="") as handle:
@@ -67,21 +75,25 @@ except FileNotFoundError:
     sys.exit(0)
 number = int(row["line"]) - 1
 if number >= len(lines) or lines[number] != row["old"]:
-    print("gone")
-    sys.exit(0)
+    found = [index for index, line in enumerate(lines) if line == row["old"]]
+    if len(found) != 1:
+        print("gone")
+        sys.exit(0)
+    number = found[0]
 lines[number] = row["new"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
-print("test " + row["test"])
+print("%s\t%s" % (row.get("result", ""), row["test"]))
 EOF
 )"
 
-case "$test_args" in
+case "$row" in
   missing) report "no such row" ;;
   gone) report "line gone" ;;
-  "test ") report "no test named" ;;
 esac
-test_args="${test_args#test }"
+result="${row%%$'\t'*}"
+test_command="${MUTANT_TEST:-${row#*$'\t'}}"
+[ -n "$test_command" ] || report "no test named"
 
 # ----------------------------------------------------------------------------
 # Build and test
@@ -93,12 +105,30 @@ if ! $build_check > "$work/mutant_$id.build.log" 2>&1; then
   report "build error"
 fi
 
+# Each test builds into a folder of its own, so mutants can run in parallel.
+export BUILD_DIR="$copy.build"
+mkdir -p "$BUILD_DIR"
+
 status=0
-# shellcheck disable=SC2086
-timeout "$limit" make -C dv $test_args > "$work/mutant_$id.test.log" 2>&1 || status=$?
+timeout -k 30 "$limit" bash -c "$test_command" > "$work/mutant_$id.test.log" 2>&1 || status=$?
 
 case "$status" in
-  0) report survived ;;
-  124) report timeout ;;
+  0) ;;
+  124 | 137) report timeout ;;
   *) report killed ;;
+esac
+
+# A survivor passes only with a proof of equivalence or a waiver.
+case "$result" in
+  proved*)
+    proof="$copy/scripts/mutants/equiv/mutant_$id.eqy"
+    [ -f "$proof" ] || report survived
+    if (cd "$work" && rm -rf "mutant_$id.eqy.out" &&
+        eqy -f "$proof" -d "mutant_$id.eqy.out" > "mutant_$id.eqy.log" 2>&1); then
+      report "proved equivalent"
+    fi
+    report survived
+    ;;
+  waived*) report "waived" ;;
+  *) report survived ;;
 esac
