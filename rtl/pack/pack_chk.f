@@ -1,0 +1,1 @@
+ade_pack_chk.sv
