@@ -36,3 +36,16 @@ synth_cmd = $(SYNTH) $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/$(1).log 
 
 # $(call sim_cmd,top,seed,list options)
 sim_cmd = $(SIM) --top $(1) --seed $(2) $(3)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# Synthesis, layout, results and equivalence of one unit. Writes UNIT.summary
+# in the output folder and fails if any figure misses.
+# $(call pnr_cmd,unit,build list,design list,output folder)
+pnr_cmd = $(TOOLS_DIR)/pnr.sh $(1) $(2) $(3) $(4) > $(4)/$(1).log 2>&1
+
+# Synthesis of the top, one top-level test on its netlist and a reset from X.
+# $(call pnr_gate_cmd,top,build list,design list,output folder)
+pnr_gate_cmd = $(TOOLS_DIR)/pnr_gate.sh $(1) $(2) $(3) $(4) > $(4)/gate.log 2>&1
