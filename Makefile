@@ -104,15 +104,66 @@ synth:
 # Mutants
 # ----------------------------------------------------------------------------
 
-# Every row must be killed by its test. A row without a test, a build error,
-# a timeout or a survivor fails the target.
+# Every row must be killed by its test, or be proved equivalent or waived in
+# the table. A row without a test, a build error, a timeout or any other
+# survivor fails the target.
 MUTANT_TABLE := scripts/mutants/table.csv
+MUTANT_JOBS  ?= 2
 
 mutants:
 	@test -f $(MUTANT_TABLE) && [ "$$(wc -l < $(MUTANT_TABLE))" -gt 1 ] || \
 	  { echo "mutants: $(MUTANT_TABLE) has no rows"; exit 1; }
+	@tail -n +2 $(MUTANT_TABLE) | cut -d, -f1 | \
+	  xargs -P $(MUTANT_JOBS) -n 1 scripts/mutants/run.sh
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+
+# Every task of every formal/*/*.sby. FORMAL_DIR moves the run folders.
+FORMAL_DIR ?= $(BUILD_DIR)/formal
+
+.PHONY: formal
+
+formal:
+	formal/run.sh $(FORMAL_DIR)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# Each unit is synthesized and laid out alone from the min build, PNR_JOBS at
+# a time, then the top netlist runs one test and a reset from X. The target
+# fails if any run fails or any figure of doc/physical.rst misses.
+PNR_DIR   ?= $(BUILD_DIR)/pnr
+PNR_BUILD ?= min
+PNR_JOBS  ?= 3
+PNR_UNITS := $(if $(UNIT),$(UNIT),$(UNITS))
+
+.PHONY: pnr
+
+pnr:
+	@mkdir -p $(PNR_DIR)
 	@status=0; \
-	for id in $$(tail -n +2 $(MUTANT_TABLE) | cut -d, -f1); do \
-	  scripts/mutants/run.sh $$id || status=1; \
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ \
+	  sh -c '$(call pnr_cmd,@,rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR))' || status=1; \
+	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %6s\n' unit cells \
+	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' equiv; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$unit.summary 2>/dev/null || \
+	    { printf '%-10s no result\n' $$unit; status=1; }; \
 	done; \
+	if [ -z "$(UNIT)" ]; then \
+	  $(call pnr_gate_cmd,$(TOP),rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR)) || status=1; \
+	  tail -n 2 $(PNR_DIR)/gate.log; \
+	fi; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+.PHONY: coverage
+
+coverage:
+	$(MAKE) -C dv/coverage

@@ -1,6 +1,8 @@
 // ============================================================================
-// ade_cov_dump.cpp : coverage file writer for the testbench
+// ade_cov_dump.cpp : coverage file writer for the testbenches
 // ============================================================================
+
+#include <unistd.h>
 
 #include <cstdlib>
 #include <string>
@@ -9,10 +11,12 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
-// Counts go to ADE_COV_DIR, one file per test and seed, because the runner
-// starts several tests at once from the same folder.
+// The runner starts several tests at once, so every test writes its own file
+// under ADE_COV_DIR. A name already taken gets the process id appended.
 extern "C" void ade_cov_write(const char* name) {
   const char* folder = std::getenv("ADE_COV_DIR");
   if (folder == nullptr || *folder == '\0') return;
-  Verilated::threadContextp()->coveragep()->write(std::string(folder) + "/" + name);
+  std::string path = std::string(folder) + "/" + name;
+  if (access((path + ".dat").c_str(), F_OK) == 0) path += "_" + std::to_string(getpid());
+  Verilated::threadContextp()->coveragep()->write(path + ".dat");
 }

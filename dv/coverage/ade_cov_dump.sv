@@ -9,14 +9,12 @@ module ade_cov_dump;
   string test_name;
   int    seed;
 
-  // The harness never writes the counts itself, and they are lost once its
+  // The testbench never writes the counts itself, and they are lost once its
   // model and context are deleted, so the final block writes them first.
   final begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unit";
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
-    ade_cov_write($sformatf("%s_%0d.dat", test_name, seed));
+    ade_cov_write($sformatf("%s_%0d", test_name, seed));
   end
 
 endmodule
-
-bind ade_cte_top ade_cov_dump u_cov_dump ();
