@@ -472,8 +472,10 @@ Offset  Name          Access  Fields
 
 SEAL_EN and OPEN_EN stop dispatch in their direction when cleared, and queued
 jobs wait. A job already handed to its path still runs. SEAL_QUEUE and
-OPEN_QUEUE count queued jobs that have not yet been handed over. Each AXI4-Lite
-channel takes at most one transfer every two cycles. A completion is visible
+OPEN_QUEUE count queued jobs that have not yet been handed over. The write
+address and write data channels each take at most one transfer every two
+cycles. The read channel takes a read in every cycle in which the read data
+channel is free, and serves it in that cycle, so its data is valid in the next. A completion is visible
 in CPL0, CPL1 and STATUS from the cycle after it is pushed. An interrupt event
 in the same cycle as a write-one-to-clear of its bit leaves the bit set. A
 zeroize does not change the granule floor. A job whose context is at or above

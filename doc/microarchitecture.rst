@@ -446,5 +446,6 @@ index, entries "E203 bypass buffer" and "E203 synchronous FIFO". A beat
 passes straight through while the holding register is empty and is parked
 there when the output stalls. ade_skid follows that valid/ready discipline
 with a ready that comes from the holding register alone, so no ready path
-crosses the buffer. ade_skid is part of the common library and carries the
-common checker, but no unit instantiates it at the default build.
+crosses the buffer. The AXI4-Lite read address of ade_ctl passes through
+one, so a read is served in the cycle its address is taken while arready
+still comes from a flop.

@@ -293,9 +293,9 @@ class AxiStress {
     const bool b = top->s_axil_bvalid && top->s_axil_bready;
     const bool ar = top->s_axil_arvalid && top->s_axil_arready;
     const bool r = top->s_axil_rvalid && top->s_axil_rready;
+    // The write channels take a transfer at most every other cycle, reads may run at full rate
     single(aw, last_aw_, "AW");
     single(w, last_w_, "W");
-    single(ar, last_ar_, "AR");
     if (aw) writes_[aw_count_++].aw_cycle = cycle;
     if (w) writes_[w_count_++].w_cycle = cycle;
     if (b) {
@@ -408,7 +408,6 @@ class AxiStress {
   bool ar_valid_ = false;
   uint64_t last_aw_ = 0;
   uint64_t last_w_ = 0;
-  uint64_t last_ar_ = 0;
   int b_left_ = 0;
   int r_left_ = 0;
   bool b_level_ = false;

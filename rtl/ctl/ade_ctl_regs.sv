@@ -306,30 +306,39 @@ module ade_ctl_regs
   // Read channel
   // ==========================================================================
 
-  logic                   ar_valid_q;
-  logic [     WORD_W-1:0] ar_word_q;
+  logic                   ar_in_ready;
+  logic                   ar_valid;
+  logic [     WORD_W-1:0] ar_word;
   logic                   r_valid_q;
   logic [AXIL_DATA_W-1:0] r_data_q;
   logic [AXIL_DATA_W-1:0] read_data;
+  logic                   r_free;
   logic                   read_exec;
 
-  assign s_axil_arready = ports_enable && !ar_valid_q;
-  assign read_exec      = ar_valid_q && (!r_valid_q || s_axil_rready);
+  // The read address passes a bypass skid buffer, so a read is served in the
+  // cycle its address is taken while arready still comes from a flop.
+  ade_skid #(
+      .WIDTH(WORD_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axil_arvalid && ports_enable),
+      .in_ready (ar_in_ready),
+      .in_data  (word_of(s_axil_araddr)),
+      .out_valid(ar_valid),
+      .out_ready(r_free),
+      .out_data (ar_word)
+  );
+
+  assign s_axil_arready = ports_enable && ar_in_ready;
+  assign r_free         = !r_valid_q || s_axil_rready;
+  assign read_exec      = ar_valid && r_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_word_q  <= '0;
-      r_valid_q  <= 1'b0;
-      r_data_q   <= '0;
+      r_valid_q <= 1'b0;
+      r_data_q  <= '0;
     end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_valid_q <= 1'b1;
-        ar_word_q  <= word_of(s_axil_araddr);
-      end else if (read_exec) begin
-        ar_valid_q <= 1'b0;
-      end
-
       if (read_exec) begin
         r_valid_q <= 1'b1;
         r_data_q  <= read_data;
@@ -344,7 +353,7 @@ module ade_ctl_regs
   assign s_axil_rresp = 2'b00;
 
   // Reading CPL1 pops the head entry
-  assign cpl_pop = read_exec && (ar_word_q == word_of(ADDR_CPL1)) && cpl_head_valid;
+  assign cpl_pop = read_exec && (ar_word == word_of(ADDR_CPL1)) && cpl_head_valid;
 
   // ==========================================================================
   // Read mux
@@ -389,7 +398,7 @@ module ade_ctl_regs
 
   always_comb begin
     read_data = '0;
-    case (ar_word_q)
+    case (ar_word)
       word_of(ADDR_ID): read_data = ID_VALUE;
       word_of(ADDR_VERSION): read_data = VERSION_VALUE;
       word_of(ADDR_PARAM0): read_data = PARAM0_VALUE;
@@ -406,7 +415,7 @@ module ade_ctl_regs
       word_of(ADDR_CTX_SEQ_HI): read_data = ctx_sel_valid ? window_seq[63:32] : '0;
       default: begin
         for (int code = 1; code <= ERR_CODES; code++) begin
-          if (ar_word_q == word_of(ADDR_ERR_COUNT) + WORD_W'(code)) read_data = err_count[code];
+          if (ar_word == word_of(ADDR_ERR_COUNT) + WORD_W'(code)) read_data = err_count[code];
         end
       end
     endcase
