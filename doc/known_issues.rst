@@ -5,27 +5,76 @@ Known Issues
 1 Failing Tests
 ===============
 
-The tests below are in the suite and fail on the current design. The test
-runner reads this table and reports each of them as an expected failure.
+No test of ``make test`` fails on the current design. A failing test is listed
+here in a two-column table of test name and reason, and the test runner
+reports each listed test as an expected failure.
+
+2 Missed Targets
+================
+
+No target of the requirements has been measured as missed. Random data at a
+granule of 4,096 bytes pads a 16 KiB record to 20,480 bytes, so seal_out
+bounds it at 6.39 plaintext bytes per cycle. The target does not cover that
+case, and the figure is reported in the README.
+
+3 Weaknesses and Open Points
+============================
+
+The points below were found by the tests, by the unit designers or by reading
+the design, and are not fixed. Each has its reason.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Test
+   * - Point
      - Reason
-
-2 Missed Targets
-================
-
-No target has been measured as missed.
-
-3 Features Not Built
-====================
-
-None listed.
-
-4 Skipped or Waived Checks
-==========================
-
-None listed.
+   * - Packer bound proof depth
+     - The packer progress proof (formal/pack) is bounded at 33 cycles, which
+       reaches only the first reads of the shortest records. An unbounded run
+       did not finish in 15 minutes. The bound across records is checked in
+       simulation by an assertion in ade_pack_chk and by ``dr01_packer_bound``.
+   * - Layout not complete
+     - ``make pnr`` does not pass yet. doc/physical.rst lists the units that
+       pass and the runs that fail or did not finish.
+   * - Netlist slack before repair
+     - make synth meets 480 MHz in the layout estimate for every unit and the
+       top, but the netlist as written has negative slack (the top about
+       -1.7 ns) on high-fanout nets that synthesis leaves to layout buffering,
+       such as the input beat into the compressor hash multipliers.
+   * - Decompressor timing margin
+     - ade_lz4d meets the clock by about 40 ps in the synthesis estimate.
+   * - Unit size
+     - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
+       build (the context table is in reset flops), both above the size that
+       is laid out whole.
+   * - Zeroize seen from the ports only
+     - The top-level tests check zeroize through the ports. The clearing of
+       key registers inside the block within ZEROIZE_CYCLES is asserted in the
+       AES and GHASH checkers on their RAM write ports, and no test reads
+       those registers. A zeroize in the exact cycle of a dispatch is not
+       timed from the ports.
+   * - Swept buffer not read back
+     - No top-level test reads the open buffer after a zero sweep, because no
+       port shows it. The open buffer checker asserts that the sweep ends
+       before the buffer is used again.
+   * - Combinational job_ready
+     - ``job_ready`` depends on ``job_op`` through a two-way multiplexer, so
+       the job port has a path from an input to an output.
+   * - Small open records
+     - With two open buffers and the fixed verdict latency, buckets of 64 and
+       256 bytes open at about 2.7 and 5.3 sealed bytes per cycle.
+   * - Small seal records
+     - The next seal record waits at least about 12 cycles after the last
+       beat of the previous one, while the compressor drains.
+   * - Literal pop path
+     - The packer's literal pop is formed combinationally from the
+       compressor's literal count, a path across two units.
+   * - Non-power-of-two FIFO depth
+     - Synthesis warns that a read of a flop FIFO with a depth that is not a
+       power of two can pass the end of its array. The pointer never reaches
+       it.
+   * - Hold constraints
+     - The clock uncertainty applies to hold as well as setup, and the
+       minimum input delay is timed against an ideal clock, which costs many
+       hold buffers in the layout of the packer.

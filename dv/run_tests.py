@@ -47,7 +47,7 @@ def read_known(path):
         first = re.match(r"^\s*\* - (.*)$", line)
         second = re.match(r"^\s+- (.*)$", line)
         if first:
-            row = first.group(1).strip()
+            row = first.group(1).strip().strip("`")
         elif second and row is not None:
             if row != "Test":
                 known[row] = second.group(1).strip()
