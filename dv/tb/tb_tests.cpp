@@ -117,9 +117,11 @@ TB_TEST(seal_smoke) {
     const auto data = (index++ & 1) ? random_bytes(env.rng(), length) : ade::corpus_text(env.rng()(), length);
     ids.emplace_back(env.seal(1, data, 0), 1);
   }
-  if (!env.run_until_idle()) return;
+
+  // Eight short records need a few thousand cycles, so a stuck schedule ends the test early
+  if (!env.run_until_idle(100000)) return;
   open_sealed(env, ids);
-  env.run_until_idle();
+  env.run_until_idle(100000);
 }
 
 namespace {

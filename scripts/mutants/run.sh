@@ -121,10 +121,11 @@ esac
 # A survivor passes only with a proof of equivalence or a waiver.
 case "$result" in
   proved*)
+    # The proof reads the unchanged tree from gold/ and the mutant from rtl/.
     proof="$copy/scripts/mutants/equiv/mutant_$id.eqy"
     [ -f "$proof" ] || report survived
-    if (cd "$work" && rm -rf "mutant_$id.eqy.out" &&
-        eqy -f "$proof" -d "mutant_$id.eqy.out" > "mutant_$id.eqy.log" 2>&1); then
+    ln -sfn "$root" "$copy/gold"
+    if eqy -f "$proof" -d "$copy/eqy" > "$work/mutant_$id.eqy.log" 2>&1; then
       report "proved equivalent"
     fi
     report survived
