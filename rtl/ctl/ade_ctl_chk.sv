@@ -44,7 +44,9 @@ module ade_ctl_chk
     input logic                        aes_ctl_sweep_done,
     input logic                        ghash_ctl_sweep_done,
     input logic                        pack_ctl_cpl_valid,
+    input cpl_t                        pack_ctl_cpl,
     input logic                        lz4d_ctl_cpl_valid,
+    input cpl_t                        lz4d_ctl_cpl,
 
     // Internal
     input logic                           seal_push,
@@ -57,6 +59,7 @@ module ade_ctl_chk
     input logic       [QUEUE_COUNT_W-1:0] open_queue_count,
     input logic       [  CPL_COUNT_W-1:0] cpl_count,
     input logic                           cpl_pop,
+    input cpl_t                           cpl_head,
     input logic       [  CPL_COUNT_W-1:0] reserve_count_q,
     input logic                           load_held,
     input ctx_state_e                     seal_state,
@@ -354,6 +357,38 @@ module ade_ctl_chk
   ) |-> ctl_all_seal_slot != $past(
       ctl_all_seal_slot
   ));
+
+  // ==========================================================================
+  // Completion order
+  // ==========================================================================
+
+  // A shadow of the completion queue: every pop shows the oldest push, and a
+  // seal completion is pushed ahead of an open one in the same cycle.
+  localparam int CPL_PTR_W = $clog2(CPL_DEPTH);
+
+  cpl_t                 cpl_shadow_q   [CPL_DEPTH];
+  logic [CPL_PTR_W-1:0] cpl_shadow_rd_q;
+  logic [CPL_PTR_W-1:0] cpl_shadow_wr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_shadow_rd_q <= '0;
+      cpl_shadow_wr_q <= '0;
+    end else begin
+      if (pack_ctl_cpl_valid) cpl_shadow_q[cpl_shadow_wr_q] <= pack_ctl_cpl;
+      if (lz4d_ctl_cpl_valid) begin
+        cpl_shadow_q[cpl_shadow_wr_q+CPL_PTR_W'(pack_ctl_cpl_valid)] <= lz4d_ctl_cpl;
+      end
+      cpl_shadow_wr_q <= cpl_shadow_wr_q + CPL_PTR_W'(pack_ctl_cpl_valid) +
+                         CPL_PTR_W'(lz4d_ctl_cpl_valid);
+      if (cpl_pop) cpl_shadow_rd_q <= cpl_shadow_rd_q + 1'b1;
+    end
+  end
+
+  a_cpl_order :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cpl_pop |-> cpl_head == cpl_shadow_q[cpl_shadow_rd_q]);
 
 endmodule
 

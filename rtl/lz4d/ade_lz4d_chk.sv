@@ -16,6 +16,7 @@ module ade_lz4d_chk
     input logic                       lz4d_obuf_rel_ready,
     input open_rel_t                  obuf_lz4d_rel,
     input logic                       lz4d_obuf_rd_valid,
+    input logic                       lz4d_obuf_rd_buf,
     input logic      [REC_ADDR_W-5:0] lz4d_obuf_rd_addr,
     input logic                       lz4d_obuf_free_valid,
     input logic                       lz4d_ctl_cpl_valid,
@@ -32,6 +33,7 @@ module ade_lz4d_chk
     input logic [     CTX_W-1:0] rec_ctx_q,
     input logic [ JOB_TAG_W-1:0] rec_tag_q,
     input logic                  freed_q,
+    input logic                  rec_buf_q,
     input logic [ REC_LEN_W-1:0] rec_len_q,
     input logic [REC_ADDR_W-4:0] parse_words_stored,
     input logic                  parse_ctl_idle,
@@ -188,6 +190,12 @@ module ade_lz4d_chk
 
   a_outq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) copy_out_push_valid |-> out_copy_room);
+
+  // Reads name the buffer of the record being decoded, before its free
+  a_read_own_buf :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lz4d_obuf_rd_valid |-> busy_q && !freed_q && (lz4d_obuf_rd_buf == rec_buf_q));
 
 endmodule
 
