@@ -54,7 +54,8 @@ int main(int argc, char** argv) {
   tb::Env env(seed, params, argc, argv);
   env.reset();
   test->second(env);
-  if (!env.idle()) env.run_until_idle();
+  // A test that already failed is not drained, so a stuck design ends at once
+  if (!env.idle() && env.errors() == 0) env.run_until_idle();
   if (env.idle()) env.check_final_registers();
 
   std::string codes;
