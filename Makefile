@@ -67,9 +67,17 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 
+# The top-level suite runs on the default and the minimum build, then the unit
+# benches of the compressor, decompressor, AES core and GHASH unit.
+UNIT_BENCHES := lz4c lz4d aes ghash
+
 test:
 	@test -f dv/Makefile || { echo "test: dv/Makefile is missing"; exit 1; }
 	$(MAKE) -C dv test
+	$(MAKE) -C dv test-min
+	@for bench in $(UNIT_BENCHES); do \
+	  $(MAKE) -C dv/unit/$$bench test SEEDS=1 || exit 1; \
+	done
 
 # ----------------------------------------------------------------------------
 # Synthesis
