@@ -8,3 +8,4 @@ ade_skid.sv
 ade_ram_1r1w.sv
 ade_ram_1rw.sv
 ade_fifo.sv
+ade_slot_clear.sv

@@ -68,54 +68,28 @@ module ade_ghash
   // Sweep and zeroize writes
   // ==========================================================================
 
-  logic             sweep_active_q;
   logic             sweep_done_q;
-  logic [CTX_W-1:0] sweep_ctx_q;
-  logic             zero_wr_q;
-  logic [CTX_W-1:0] zero_ctx_q;
   logic             flush_valid_q;
   logic [CTX_W-1:0] flush_ctx_q;
   logic             clear_wr;
   logic [CTX_W-1:0] clear_ctx;
-  logic             sweep_step;
 
-  assign clear_wr   = zero_wr_q || sweep_active_q;
-  assign clear_ctx  = zero_wr_q ? zero_ctx_q : sweep_ctx_q;
-  assign sweep_step = sweep_active_q && !zero_wr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_wr_q  <= 1'b0;
-      zero_ctx_q <= '0;
-    end else begin
-      zero_wr_q  <= zeroize_valid;
-      zero_ctx_q <= zeroize_valid ? zeroize_ctx : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active_q <= 1'b1;
-      sweep_done_q   <= 1'b0;
-      sweep_ctx_q    <= '0;
-    end else begin
-      if (sweep_step) begin
-        sweep_ctx_q <= sweep_ctx_q + 1'b1;
-        if (sweep_ctx_q == CTX_W'(NUM_CTX - 1)) sweep_active_q <= 1'b0;
-      end
-      if (!sweep_active_q) sweep_done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_valid_q <= 1'b0;
-      flush_ctx_q   <= '0;
-    end else begin
-      flush_valid_q <= clear_wr;
-      flush_ctx_q   <= clear_wr ? clear_ctx : '0;
-    end
-  end
+  // The delayed zeroize is used by the AES core only
+  /* verilator lint_off PINCONNECTEMPTY */
+  ade_slot_clear u_slot_clear (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .zeroize_valid(zeroize_valid),
+      .zeroize_ctx  (zeroize_ctx),
+      .zero_wr_q    (),
+      .zero_ctx_q   (),
+      .clear_wr     (clear_wr),
+      .clear_ctx    (clear_ctx),
+      .flush_valid_q(flush_valid_q),
+      .flush_ctx_q  (flush_ctx_q),
+      .sweep_done_q (sweep_done_q)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ghash_ctl_sweep_done = sweep_done_q;
 
