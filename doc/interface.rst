@@ -499,7 +499,12 @@ Constant              Meaning
 C_SEAL                57, seal latency constant of section 5.1
 C_VERDICT             55, last open_in beat to the release of the record to
                       the decompressor, pass or fail
-C_READY               NUM_CTX + 4, release of ``rst_n`` to the first ready
+C_STATUS              62, last open_in beat to the error beat of a failed
+                      record, and to the first beat of a passing raw record
+                      with L above zero (test ``open_verdict_timing``)
+C_READY               69 at the default build, release of ``rst_n`` to the
+                      first ready (NUM_CTX cycles of key-slot sweep and the
+                      reset synchronizer)
 ====================  ==========================================================
 
 11 Reset

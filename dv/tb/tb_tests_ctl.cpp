@@ -18,40 +18,6 @@ namespace {
 // Shared steps
 // ============================================================================
 
-ade::Job seal_job(int ctx, size_t length, int granule) {
-  ade::Job job;
-  job.op = ade::kSeal;
-  job.ctx = ctx;
-  job.tag = -1;
-  job.length = static_cast<int>(length);
-  job.granule = granule;
-  return job;
-}
-
-ade::Job open_job(int ctx, size_t sealed_length) {
-  ade::Job job;
-  job.op = ade::kOpen;
-  job.ctx = ctx;
-  job.tag = -1;
-  job.length = static_cast<int>(sealed_length);
-  return job;
-}
-
-ade::Packet packet_of(const std::vector<uint8_t>& bytes) {
-  ade::Packet packet;
-  packet.bytes = bytes;
-  return packet;
-}
-
-// A record sealed by libcrypto around any body, so the tag is valid
-std::vector<uint8_t> record_with_body(const ade::KeyLoad& key, int ctx, size_t plain_length, uint8_t flag,
-                                      const std::vector<uint8_t>& payload, int granule_bytes, uint64_t seq) {
-  std::array<uint8_t, 32> bytes = key.key;
-  if (!key.aes256) std::fill(bytes.begin() + 16, bytes.end(), 0);
-  return ossl_build_record(ctx, key.aes256, bytes.data(), key.salt, seq, plain_length, flag, payload,
-                           granule_bytes);
-}
-
 uint32_t read_ctx(Env& env, int ctx, uint32_t address) {
   env.reg_write(kRegCtxSel, static_cast<uint32_t>(ctx));
   return env.reg_read(address);
@@ -72,18 +38,18 @@ TB_TEST(err_dispatch) {
   const int absent[] = {30, params.num_ctx, 200, 255};
   for (int ctx : absent) {
     env.seal(ctx, random_bytes(env.rng(), 40), 0);
-    env.submit(open_job(ctx, 96), packet_of(random_bytes(env.rng(), 96)));
+    env.submit(make_open_job(ctx, 96), make_packet(random_bytes(env.rng(), 96)));
   }
 
   // NO_KEY before LENGTH
-  env.submit(seal_job(31, params.max_record + 1, 0), packet_of(random_bytes(env.rng(), params.max_record + 1)));
+  env.submit(make_seal_job(31, params.max_record + 1, 0), make_packet(random_bytes(env.rng(), params.max_record + 1)));
 
   // Seal and open lengths out of range
-  env.submit(seal_job(2, params.max_record + 1, 0), packet_of(random_bytes(env.rng(), params.max_record + 1)));
-  env.submit(seal_job(2, params.max_record + 100, 1), packet_of(random_bytes(env.rng(), params.max_record + 100)));
+  env.submit(make_seal_job(2, params.max_record + 1, 0), make_packet(random_bytes(env.rng(), params.max_record + 1)));
+  env.submit(make_seal_job(2, params.max_record + 100, 1), make_packet(random_bytes(env.rng(), params.max_record + 100)));
   const size_t bad_open[] = {0, 32, 64, 95, 97, 161, 128 + 31,
                              static_cast<size_t>(params.bucket_max() + 64 + 32)};
-  for (size_t length : bad_open) env.submit(open_job(2, length), packet_of(random_bytes(env.rng(), length)));
+  for (size_t length : bad_open) env.submit(make_open_job(2, length), make_packet(random_bytes(env.rng(), length)));
 
   // The context still seals, and failed dispatches took no sequence number
   const int good = env.seal(2, ade::corpus_text(env.rng()(), 300), 0);
@@ -119,18 +85,18 @@ TB_TEST(err_framing) {
   const SealCase seals[] = {{100, -1, -1}, {100, -8, -1}, {100, 1, -1},  {100, 8, -1}, {8, -8, -1},
                             {0, 1, -1},    {0, 8, -1},    {100, 0, 0},  {100, 0, 12}, {64, 0, 7}};
   for (const SealCase& item : seals) {
-    ade::Packet packet = packet_of(random_bytes(env.rng(), item.length + item.delta));
+    ade::Packet packet = make_packet(random_bytes(env.rng(), item.length + item.delta));
     if (item.bad_beat >= 0) {
       packet.bad_keep = true;
       packet.bad_keep_beat = item.bad_beat;
     }
-    env.submit(seal_job(3, item.length, 0), packet);
+    env.submit(make_seal_job(3, item.length, 0), packet);
     env.seal(3, ade::corpus_text(env.rng()(), 200), 0);
   }
 
   // Open packets likewise, from a valid record
-  ade::Job job = seal_job(3, 500, 0);
-  const std::vector<uint8_t> record = shadow.seal(job, packet_of(ade::corpus_text(env.rng()(), 500))).bytes;
+  ade::Job job = make_seal_job(3, 500, 0);
+  const std::vector<uint8_t> record = shadow.seal(job, make_packet(ade::corpus_text(env.rng()(), 500))).bytes;
   const long open_deltas[] = {-1, -8, -16, 8, 16};
   for (long delta : open_deltas) {
     std::vector<uint8_t> bytes = record;
@@ -140,24 +106,24 @@ TB_TEST(err_framing) {
       const auto extra = random_bytes(env.rng(), delta);
       bytes.insert(bytes.end(), extra.begin(), extra.end());
     }
-    env.submit(open_job(3, record.size()), packet_of(bytes));
+    env.submit(make_open_job(3, record.size()), make_packet(bytes));
     env.open(3, record);
   }
   // Early tlast at every beat of a short record
   const std::vector<uint8_t> short_record =
-      shadow.seal(seal_job(3, 100, 0), packet_of(random_bytes(env.rng(), 100))).bytes;
+      shadow.seal(make_seal_job(3, 100, 0), make_packet(random_bytes(env.rng(), 100))).bytes;
   for (size_t beats = 1; beats < short_record.size() / 8; ++beats) {
     std::vector<uint8_t> bytes(short_record.begin(), short_record.begin() + 8 * beats);
-    env.submit(open_job(3, short_record.size()), packet_of(bytes));
+    env.submit(make_open_job(3, short_record.size()), make_packet(bytes));
   }
   env.open(3, short_record);
 
   const size_t bad_beats[] = {0, 2, record.size() / 8 - 1};
   for (size_t beat : bad_beats) {
-    ade::Packet packet = packet_of(record);
+    ade::Packet packet = make_packet(record);
     packet.bad_keep = true;
     packet.bad_keep_beat = beat;
-    env.submit(open_job(3, record.size()), packet);
+    env.submit(make_open_job(3, record.size()), packet);
     env.open(3, record);
   }
   env.run_until_idle();
@@ -172,7 +138,7 @@ TB_TEST(err_open_header) {
   const ade::KeyLoad key = random_key(env, 4, false);
   env.load_key(key);
   const std::vector<uint8_t> record =
-      record_with_body(key, 4, 100, 0x00, ade::corpus_text(env.rng()(), 100), 256, 77);
+      valid_record(key, 4, 100, 0x00, ade::corpus_text(env.rng()(), 100), 256, 77);
 
   struct Edit {
     int byte;
@@ -194,7 +160,7 @@ TB_TEST(err_open_header) {
   const int large_code = params.bucket_code_max() + 1;
   large[2] = static_cast<uint8_t>(large_code);
   large[3] = static_cast<uint8_t>(large_code >> 8);
-  env.submit(open_job(4, large.size()), packet_of(large));
+  env.submit(make_open_job(4, large.size()), make_packet(large));
   env.run_until_idle();
 }
 
@@ -206,7 +172,7 @@ TB_TEST(err_open_auth) {
   for (size_t length : lengths) {
     const auto data = ade::corpus_text(env.rng()(), length);
     const std::vector<uint8_t> block = lz4_reference_block(data, Lz4Mode::kDefault);
-    const std::vector<uint8_t> record = record_with_body(key, 5, length, 0x01, block, 64, env.rng()());
+    const std::vector<uint8_t> record = valid_record(key, 5, length, 0x01, block, 64, env.rng()());
     const size_t positions[] = {8, 15, 16, 16 + (record.size() - 48) / 2, record.size() - 17,
                                 record.size() - 16, record.size() - 1};
     for (size_t position : positions) {
@@ -219,7 +185,7 @@ TB_TEST(err_open_auth) {
 
   // A record of another context's key
   const ade::KeyLoad other = random_key(env, 6, true);
-  env.open(5, record_with_body(other, 5, 10, 0x00, random_bytes(env.rng(), 10), 64, 1));
+  env.open(5, valid_record(other, 5, 10, 0x00, random_bytes(env.rng(), 10), 64, 1));
   env.run_until_idle();
 }
 
@@ -229,17 +195,17 @@ TB_TEST(err_open_format) {
   env.load_key(key);
   const auto data = random_bytes(env.rng(), 200);
   const uint8_t flags[] = {0x02, 0x80, 0xff};
-  for (uint8_t flag : flags) env.open(7, record_with_body(key, 7, 200, flag, data, 256, 3));
+  for (uint8_t flag : flags) env.open(7, valid_record(key, 7, 200, flag, data, 256, 3));
 
   // Raw length above the bucket, LZ4 length above MAX_REC_BYTES
-  env.open(7, record_with_body(key, 7, 62, 0x00, random_bytes(env.rng(), 61), 64, 4));
-  env.open(7, record_with_body(key, 7, 300, 0x00, data, 256, 5));
-  env.open(7, record_with_body(key, 7, params.max_record + 1, 0x01, {0x00}, 64, 6));
-  env.open(7, record_with_body(key, 7, 0xffff, 0x00, data, 256, 7));
+  env.open(7, valid_record(key, 7, 62, 0x00, random_bytes(env.rng(), 61), 64, 4));
+  env.open(7, valid_record(key, 7, 300, 0x00, data, 256, 5));
+  env.open(7, valid_record(key, 7, params.max_record + 1, 0x01, {0x00}, 64, 6));
+  env.open(7, valid_record(key, 7, 0xffff, 0x00, data, 256, 7));
 
   // The edges that pass
-  env.open(7, record_with_body(key, 7, 61, 0x00, random_bytes(env.rng(), 61), 64, 8));
-  env.open(7, record_with_body(key, 7, 0, 0x00, {}, 64, 9));
+  env.open(7, valid_record(key, 7, 61, 0x00, random_bytes(env.rng(), 61), 64, 8));
+  env.open(7, valid_record(key, 7, 0, 0x00, {}, 64, 9));
   env.run_until_idle();
 }
 
@@ -286,7 +252,7 @@ TB_TEST(err_open_lz4) {
   cases.push_back({text.size(), broken});
 
   for (const auto& item : cases) {
-    env.open(8, record_with_body(key, 8, item.first, 0x01, item.second, 64, env.rng()()));
+    env.open(8, valid_record(key, 8, item.first, 0x01, item.second, 64, env.rng()()));
   }
   env.run_until_idle();
 }
@@ -305,12 +271,12 @@ TB_TEST(seq_wrap_lock) {
   // Seals and opens interleaved on one context across the wrap
   for (int i = 0; i < 7; ++i) {
     env.seal(9, ade::corpus_text(env.rng()(), 100 + 10 * i), i % 4);
-    ade::Job job = seal_job(9, 80, 0);
+    ade::Job job = make_seal_job(9, 80, 0);
     job.tag = 0;
     ade::KeyLoad spare = key;
     spare.seq = i;
     shadow.key_load(spare);
-    env.open(9, shadow.seal(job, packet_of(random_bytes(env.rng(), 80))).bytes);
+    env.open(9, shadow.seal(job, make_packet(random_bytes(env.rng(), 80))).bytes);
   }
   if (!env.run_until_idle()) return;
   const uint32_t state = read_ctx(env, 9, kRegCtxState);
@@ -338,7 +304,7 @@ TB_TEST(open_only_context) {
   for (int i = 0; i < 6; ++i) {
     env.seal(10, random_bytes(env.rng(), 64), 0);
     const auto data = make_data(env.rng(), i, 700);
-    env.open(10, shadow.seal(seal_job(10, data.size(), i % 4), packet_of(data)).bytes);
+    env.open(10, shadow.seal(make_seal_job(10, data.size(), i % 4), make_packet(data)).bytes);
   }
   if (!env.run_until_idle()) return;
   const uint32_t state = read_ctx(env, 10, kRegCtxState);
@@ -401,7 +367,7 @@ TB_TEST(ctrl_enables) {
   for (int i = 0; i < 5; ++i) env.seal(16, random_bytes(env.rng(), 100), 0);
   for (int i = 0; i < 5; ++i) {
     const auto data = ade::corpus_text(env.rng()(), 400);
-    env.open(17, shadow.seal(seal_job(17, 400, 0), packet_of(data)).bytes);
+    env.open(17, shadow.seal(make_seal_job(17, 400, 0), make_packet(data)).bytes);
   }
   env.run_cycles(6000);
   const uint32_t status = env.reg_read(kRegStatus);
@@ -444,10 +410,10 @@ TB_TEST(zeroize_queued) {
   for (int i = 0; i < 3; ++i) {
     env.seal(18, random_bytes(env.rng(), 100), 0);
     env.seal(19, random_bytes(env.rng(), 100), 0);
-    env.open(18, shadow.seal(seal_job(18, 50, 0), packet_of(random_bytes(env.rng(), 50))).bytes);
+    env.open(18, shadow.seal(make_seal_job(18, 50, 0), make_packet(random_bytes(env.rng(), 50))).bytes);
   }
   const size_t too_long = static_cast<size_t>(env.model().params().max_record) + 1;
-  env.submit(seal_job(18, too_long, 0), packet_of(random_bytes(env.rng(), too_long)));
+  env.submit(make_seal_job(18, too_long, 0), make_packet(random_bytes(env.rng(), too_long)));
   env.run_until([&] { return env.jobs_accepted == 10; }, 2000);
   env.zeroize(18, false);
   env.run_cycles(20);
@@ -512,7 +478,7 @@ TB_TEST(seal_starved) {
   const int before = env.completions_checked;
   for (int i = 0; i < 6; ++i) {
     const auto data = ade::corpus_text(env.rng()(), 1000);
-    env.open(24, shadow.seal(seal_job(24, data.size(), 0), packet_of(data)).bytes);
+    env.open(24, shadow.seal(make_seal_job(24, data.size(), 0), make_packet(data)).bytes);
   }
   if (!env.run_until([&] { return env.completions_checked - before >= 6; }, 50000)) {
     env.fail("opens did not finish while seal_in was starved (%d done)", env.completions_checked - before);
