@@ -75,8 +75,9 @@ ade_lz4d    ade_lz4d_parse      payload fetch and LZ4 sequence parser
 
 The common library (rtl/common) holds the RAM wrappers ade_ram_1r1w and
 ade_ram_1rw, the FIFO ade_fifo, the skid buffer ade_skid, the reset
-synchronizer ade_rst_sync, the macro simulation models and the checker bound
-into ade_fifo and ade_skid.
+synchronizer ade_rst_sync, the slot sweep and zeroize clear sequencer
+ade_slot_clear shared by the AES core and the GHASH unit, the macro
+simulation models and the checker bound into ade_fifo and ade_skid.
 
 3 Slot Schedule
 ===============
@@ -374,10 +375,11 @@ zero in any cycle whose slot is empty.
 ade_rst_sync releases the internal reset two clock edges after ``rst_n``
 rises. From then on, ade_aes writes zero into one context entry of all 15
 round-key caches per cycle, and ade_ghash does the same for both power RAMs.
+Both units take the sweep and the zeroize clear from one ade_slot_clear each.
 Each sets its sweep-done flag one cycle after the last entry, and ade_ctl
 registers the AND of the two flags. Until that register is set, the job,
-key and AXI4-Lite ports are not ready. For NUM_CTX = 64 the ports open about
-68 cycles after ``rst_n`` rises. A zeroize write can not arrive during the
+key and AXI4-Lite ports are not ready. For NUM_CTX = 64 the ports open 69
+cycles after ``rst_n`` rises, as the test ``reset_ports`` measures. A zeroize write can not arrive during the
 sweep, because the register file is not ready either.
 
 10 Checkers
