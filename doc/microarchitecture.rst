@@ -273,7 +273,7 @@ content, key size and open-path load.
 ==========
 
 The RAM wrappers keep an array of up to 4,096 bits in flops. Above that,
-ade_ram_1r1w tiles fakeregfile macros (128x64, 64x64 or 32x46) and ade_ram_1rw
+ade_ram_1r1w tiles fakeregfile macros (64x64 or 32x46) and ade_ram_1rw
 tiles fakeram7 macros (256x256, 128x64, 256x32 or 2048x39). Each wrapper
 picks the shape whose tiling has the smallest total LEF area and takes the
 larger tile on a tie. Unused width is padded, and unused rows of the read
@@ -287,23 +287,26 @@ banks each.
 =================  ======  =========  ==========  ===========================
 Memory             Unit    Instances  Shape       Implementation per instance
 =================  ======  =========  ==========  ===========================
-history bank       lz4c    8          512 x 64    4 fakeregfile_128x64
-hash table bank    lz4c    8          512 x 46    4 fakeregfile_128x64
+history bank       lz4c    8          512 x 64    8 fakeregfile_64x64
+hash table bank    lz4c    8          512 x 46    16 fakeregfile_32x46
 hash table valid   lz4c    1          8 x 512     flops
-sequence queue     lz4c    1          2048 x 47   16 fakeregfile_128x64
-literal queue      lz4c    2          1032 x 68   18 fakeregfile_128x64
-sequence bank      pack    2          528 x 47    5 fakeregfile_128x64
-staging buffer     pack    2          1024 x 128  16 fakeregfile_128x64
+sequence queue     lz4c    1          2048 x 47   32 fakeregfile_64x64
+literal queue      lz4c    2          1032 x 68   66 fakeregfile_32x46
+sequence bank      pack    2          528 x 47    9 fakeregfile_64x64
+staging buffer     pack    2          1024 x 128  32 fakeregfile_64x64
 output FIFO        pack    1          24 x 165    flops
 round-key cache    aes     15         64 x 128    2 fakeregfile_64x64
 data line          aes     1          32 x 128    flops (4,096 bits)
 H powers           ghash   2          64 x 128    2 fakeregfile_64x64
 open buffer        obuf    2          1024 x 128  16 fakeram7_256x32 (1RW)
-output history     lz4d    2          1024 x 64   8 fakeregfile_128x64
+output history     lz4d    2          1024 x 64   16 fakeregfile_64x64
 =================  ======  =========  ==========  ===========================
 
-The default build therefore contains 174 fakeregfile_128x64, 34
-fakeregfile_64x64 and 32 fakeram7_256x32 tiles. The job queues, completion
+The default build therefore contains 244 fakeregfile_64x64, 260
+fakeregfile_32x46 and 32 fakeram7_256x32 tiles. The 128x64 register file is
+not used, because its signal pins sit closer to its M4 power rails than the
+M4 end-of-line spacing, and the router left violations around every one of
+them. The job queues, completion
 queue, context table, segment and fetch queues and every other FIFO are
 flops. The open buffer is the only one-port memory. Its writer, its zero
 sweep and the decompressor's reads never own one buffer at the same time, so

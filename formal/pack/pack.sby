@@ -17,12 +17,11 @@ bmc: depth 33
 bmc: abc bmc3
 
 [script]
-read_slang -D ADE_NUM_CTX=4 -D ADE_MAX_REC_BYTES=1024 -D ADE_HASH_LOG=10 ade_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv ade_ram_1r1w.sv ade_fifo.sv ade_pack_pkg.sv ade_pack_seqbuf.sv ade_pack_form.sv ade_pack_sched.sv ade_pack_issue.sv ade_pack_out.sv ade_pack.sv ade_pack_formal.sv --top ade_pack_formal
+read_slang -D ADE_NUM_CTX=4 -D ADE_MAX_REC_BYTES=1024 -D ADE_HASH_LOG=10 ade_pkg.sv fakeregfile_64x64.sv fakeregfile_32x46.sv ade_ram_1r1w.sv ade_fifo.sv ade_pack_pkg.sv ade_pack_seqbuf.sv ade_pack_form.sv ade_pack_sched.sv ade_pack_issue.sv ade_pack_out.sv ade_pack.sv ade_pack_formal.sv --top ade_pack_formal
 prep -top ade_pack_formal
 
 [files]
 ../../rtl/common/ade_pkg.sv
-../../rtl/common/macros/fakeregfile_128x64.sv
 ../../rtl/common/macros/fakeregfile_64x64.sv
 ../../rtl/common/macros/fakeregfile_32x46.sv
 ../../rtl/common/ade_ram_1r1w.sv

@@ -23,30 +23,29 @@ module ade_ram_1r1w #(
   // ==========================================================================
 
   // Areas are the LEF outlines in units of 0.01 um2. The cheapest tiling wins,
-  // and the larger tile wins a tie.
+  // and the larger tile wins a tie. The 128x64 register file is not offered:
+  // its signal pins sit 0.024 um from its M4 power rails, below the M4
+  // end-of-line spacing, and the router can not reach them without violations.
   localparam int FLOP_BITS_MAX = 4096;
-  localparam int SHAPE_COUNT = 3;
+  localparam int SHAPE_COUNT = 2;
 
   function automatic int shape_width(int shape);
     case (shape)
-      0:       return 64;  // fakeregfile_128x64
-      1:       return 64;  // fakeregfile_64x64
+      0:       return 64;  // fakeregfile_64x64
       default: return 46;  // fakeregfile_32x46
     endcase
   endfunction
 
   function automatic int shape_depth(int shape);
     case (shape)
-      0:       return 128;
-      1:       return 64;
+      0:       return 64;
       default: return 32;
     endcase
   endfunction
 
   function automatic int shape_area(int shape);
     case (shape)
-      0:       return 28090;
-      1:       return 23408;
+      0:       return 23408;
       default: return 10214;
     endcase
   endfunction
@@ -153,19 +152,7 @@ module ade_ram_1r1w #(
         assign tile_wr_data                      = wr_data_pad[col*TILE_W+:TILE_W];
         assign row_data[row][col*TILE_W+:TILE_W] = tile_rd_data;
 
-        if (SHAPE == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .rdata_out(tile_rd_data),
-              .wen_in   (tile_wr_en),
-              .ren_in   (tile_rd_en),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_W{1'b1}})
-          );
-        end else if (SHAPE == 1) begin : g_64x64
+        if (SHAPE == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
