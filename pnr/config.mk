@@ -24,12 +24,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 
 # Every shape that the RAM wrappers can pick. The fake macros have no GDS.
-RAM_SHAPES := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+RAM_SHAPES := fakeregfile_64x64 fakeregfile_32x46 \
               fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39
 
 export ADDITIONAL_LEFS  = $(foreach shape,$(RAM_SHAPES),$(PLATFORM_DIR)/lef/$(shape).lef)
 export ADDITIONAL_LIBS  = $(foreach shape,$(RAM_SHAPES),$(PLATFORM_DIR)/lib/NLDM/$(shape).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The platform's 10 um halo with 30 % utilization routed worse than 2 um,
+# because the faults came from the pins of one macro shape, not from crowding.
+# The RAM wrapper no longer picks that shape.
 export MACRO_PLACE_HALO = 2 2
 
 # ----------------------------------------------------------------------------
