@@ -34,9 +34,19 @@ the design, and are not fixed. Each has its reason.
        reaches only the first reads of the shortest records. An unbounded run
        did not finish in 15 minutes. The bound across records is checked in
        simulation by an assertion in ade_pack_chk and by ``dr01_packer_bound``.
-   * - Layout not complete
-     - ``make pnr`` does not pass yet. doc/physical.rst lists the units that
-       pass and the runs that fail or did not finish.
+   * - Layout at reduced size only
+     - Every unit passes layout one at a time at the min build
+       (doc/physical.rst), and no layout of the default build or of the whole
+       block was run. After the RAM wrapper stopped using the 128x64 register
+       file, ``ade_lz4c`` was laid out again alone, and the whole ``make pnr``
+       and its gate-level checks were not run again. The 1R1W memories of the
+       default build take about 47 % more macro area with the two smaller
+       register files.
+   * - Hold buffers
+     - The clock uncertainty applies to hold as well as setup, and the
+       minimum input delay is timed against an ideal clock, so hold repair
+       adds 19 % to 95 % to the cells of each unit (31,262 buffers in the
+       packer).
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate for every unit and the
        top, but the netlist as written has negative slack (the top about
@@ -74,7 +84,3 @@ the design, and are not fixed. Each has its reason.
      - Synthesis warns that a read of a flop FIFO with a depth that is not a
        power of two can pass the end of its array. The pointer never reaches
        it.
-   * - Hold constraints
-     - The clock uncertainty applies to hold as well as setup, and the
-       minimum input delay is timed against an ideal clock, which costs many
-       hold buffers in the layout of the packer.
