@@ -406,7 +406,9 @@ zeroize and dispatch, same context    the zeroize is first, the job ends ZEROIZE
 zeroize and key load, same context    the zeroize is first, the load is taken
                                       after it
 AXI4-Lite read and write, same        both are served, the read returns the value
-register                              before the write
+register                              before the write (a read held while an
+                                      earlier read response waits is served
+                                      later and can return the new value)
 seal and open blocks at the AES core  never meet: seal uses even cycles, open odd
 completions from both directions      both are pushed, seal first
 ====================================  ============================================
