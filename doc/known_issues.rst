@@ -50,10 +50,10 @@ the design, and are not fixed. Each has its reason.
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate for every unit and the
        top, but the netlist as written has negative slack (the top about
-       -1.7 ns) on high-fanout nets that synthesis leaves to layout buffering,
+       -1.5 ns) on high-fanout nets that synthesis leaves to layout buffering,
        such as the input beat into the compressor hash multipliers.
    * - Decompressor timing margin
-     - ade_lz4d meets the clock by about 40 ps in the synthesis estimate.
+     - ade_lz4d meets the clock by about 46 ps in the synthesis estimate.
    * - Unit size
      - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
        build (the context table is in reset flops), both above the size that
