@@ -69,6 +69,9 @@ module ade_lz4d
                           (obuf_lz4d_rel.inner_len > 16'(MAX_REC_BYTES)) ||
                           ((obuf_lz4d_rel.flag == FLAG_RAW) &&
                            (BKT_LEN_W'(obuf_lz4d_rel.inner_len) > obuf_lz4d_rel.payload_len));
+  assign rel_stored     = (obuf_lz4d_rel.payload_len > STORED_MAX) ?
+                          REC_LEN_W'(MAX_REC_BYTES) : REC_LEN_W'(obuf_lz4d_rel.payload_len);
+
   // A zeroize seen while the release waits on a busy decompressor is kept,
   // because the offered fields must stay stable until they are taken.
   logic offer_killed_q;
@@ -85,8 +88,6 @@ module ade_lz4d
       offer_killed_q <= 1'b1;
     end
   end
-  assign rel_stored     = (obuf_lz4d_rel.payload_len > STORED_MAX) ?
-                          REC_LEN_W'(MAX_REC_BYTES) : REC_LEN_W'(obuf_lz4d_rel.payload_len);
 
   always_comb begin
     if (obuf_lz4d_rel.err != ERR_OK) begin
