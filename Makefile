@@ -16,11 +16,13 @@ include tools/tools.mk
 
 export SIM SIM_VERILATE
 
-.PHONY: all lint lint-verilator lint-slang elab test synth mutants help
+.PHONY: all lint lint-verilator lint-slang elab test synth mutants help format format-check
 
 all: lint elab test
 
 help:
+	@echo "make format               format every RTL file in place"
+	@echo "make format-check         fail if any RTL file differs from the formatter"
 	@echo "make lint                 Verilator -Wall and slang on every build"
 	@echo "make elab                 elaboration check for latches, loops and drivers"
 	@echo "make test                 unit and top-level tests (dv/)"
@@ -48,6 +50,24 @@ lint-slang:
 	for build in $(BUILDS); do \
 	  echo "lint: slang, build $$build"; \
 	  slang --quiet --top $(TOP) -f $(SLANG_OPTS) -f rtl/build_$$build.f -F $(SIM_F) || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Format
+# ----------------------------------------------------------------------------
+
+FORMAT_FLAGS := rtl/verible_format.flags
+RTL_SOURCES   = $(shell find rtl -name '*.sv' | sort)
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || \
+	    { echo "format: $$file differs"; status=1; }; \
 	done; \
 	exit $$status
 

@@ -19,59 +19,59 @@ package ade_pkg;
   // ==========================================================================
 
   // Set per build by the file list defines, never per instance.
-  localparam int NUM_CTX       = `ADE_NUM_CTX;
+  localparam int NUM_CTX = `ADE_NUM_CTX;
   localparam int MAX_REC_BYTES = `ADE_MAX_REC_BYTES;
-  localparam int HASH_LOG      = `ADE_HASH_LOG;
+  localparam int HASH_LOG = `ADE_HASH_LOG;
 
   // ==========================================================================
   // Derived widths
   // ==========================================================================
 
-  localparam int CTX_W         = $clog2(NUM_CTX);
-  localparam int REC_LEN_W     = $clog2(MAX_REC_BYTES + 1);
-  localparam int REC_ADDR_W    = $clog2(MAX_REC_BYTES);
-  localparam int REC_WORDS8    = MAX_REC_BYTES / 8;
-  localparam int REC_WORDS16   = MAX_REC_BYTES / 16;
+  localparam int CTX_W = $clog2(NUM_CTX);
+  localparam int REC_LEN_W = $clog2(MAX_REC_BYTES + 1);
+  localparam int REC_ADDR_W = $clog2(MAX_REC_BYTES);
+  localparam int REC_WORDS8 = MAX_REC_BYTES / 8;
+  localparam int REC_WORDS16 = MAX_REC_BYTES / 16;
 
-  localparam int GRANULE_MAX   = 4096;
-  localparam int BUCKET_MAX    = ((MAX_REC_BYTES + 3 + GRANULE_MAX - 1) / GRANULE_MAX) * GRANULE_MAX;
+  localparam int GRANULE_MAX = 4096;
+  localparam int BUCKET_MAX = ((MAX_REC_BYTES + 3 + GRANULE_MAX - 1) / GRANULE_MAX) * GRANULE_MAX;
   localparam int BUCKET_CODE_MAX = BUCKET_MAX / 64;
-  localparam int SEALED_MAX    = BUCKET_MAX + 32;
-  localparam int BKT_LEN_W     = $clog2(BUCKET_MAX + 1);
-  localparam int BKT_BLK_W     = $clog2(BUCKET_MAX / 16 + 4);
+  localparam int SEALED_MAX = BUCKET_MAX + 32;
+  localparam int BKT_LEN_W = $clog2(BUCKET_MAX + 1);
+  localparam int BKT_BLK_W = $clog2(BUCKET_MAX / 16 + 4);
 
-  localparam int HASH_BANKS    = 8;
-  localparam int HASH_IDX_W    = HASH_LOG - 3;
+  localparam int HASH_BANKS = 8;
+  localparam int HASH_IDX_W = HASH_LOG - 3;
   localparam logic [31:0] HASH_MULT = 32'd2654435761;
 
   // Port field widths, wider than the build needs so that range errors can be driven
-  localparam int JOB_CTX_W     = 8;
-  localparam int JOB_TAG_W     = 8;
-  localparam int JOB_LEN_W     = 16;
+  localparam int JOB_CTX_W = 8;
+  localparam int JOB_TAG_W = 8;
+  localparam int JOB_LEN_W = 16;
 
-  localparam int KEY_W         = 256;
-  localparam int SALT_W        = 96;
-  localparam int SEQ_W         = 64;
-  localparam int BLK_W         = 128;
+  localparam int KEY_W = 256;
+  localparam int SALT_W = 96;
+  localparam int SEQ_W = 64;
+  localparam int BLK_W = 128;
 
-  localparam int GHASH_LANES   = 2;
-  localparam int HPOW_W        = $clog2(GHASH_LANES + 1);
+  localparam int GHASH_LANES = 2;
+  localparam int HPOW_W = $clog2(GHASH_LANES + 1);
 
   localparam int ZEROIZE_CYCLES = 16;
-  localparam int QUEUE_DEPTH   = 8;
-  localparam int CPL_DEPTH     = 16;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int CPL_DEPTH = 16;
 
-  localparam int AXIL_ADDR_W   = 12;
-  localparam int AXIL_DATA_W   = 32;
+  localparam int AXIL_ADDR_W = 12;
+  localparam int AXIL_DATA_W = 32;
 
-  localparam int RAW_RD_LAT    = 2;
-  localparam int OBUF_RD_LAT   = 2;
+  localparam int RAW_RD_LAT = 2;
+  localparam int OBUF_RD_LAT = 2;
 
   // Fixed latencies shared between units, each set by the unit that produces it
-  localparam int LZ4C_DRAIN    = 15;  // last seal_in beat to lz4c_pack_end_valid
-  localparam int AES_LAT       = 32;  // request to response, both slots
-  localparam int TAG_LAT       = 5;   // last hashed block out of the AES core to tag valid
-  localparam int VERDICT_LAT   = AES_LAT + TAG_LAT + 18;  // last open_in beat to obuf_lz4d_rel_valid
+  localparam int LZ4C_DRAIN = 15;  // last seal_in beat to lz4c_pack_end_valid
+  localparam int AES_LAT = 32;  // request to response, both slots
+  localparam int TAG_LAT = 5;  // last hashed block out of the AES core to tag valid
+  localparam int VERDICT_LAT = AES_LAT + TAG_LAT + 18;  // last open_in beat to obuf_lz4d_rel_valid
 
   localparam logic [7:0] RECORD_VERSION = 8'h01;
 

@@ -489,19 +489,19 @@ module ade_ctl
   /* verilator lint_on PINCONNECTEMPTY */
 
   ade_ctl_cplq u_cpl_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seal_valid   (pack_ctl_cpl_valid),
-      .seal_cpl     (pack_ctl_cpl),
-      .seal_ctx     (seal_cpl_ctx),
-      .open_valid   (lz4d_ctl_cpl_valid),
-      .open_cpl     (lz4d_ctl_cpl),
-      .open_ctx     (open_cpl_ctx),
-      .pop          (cpl_pop),
-      .head_valid   (cpl_head_valid),
-      .head         (cpl_head),
-      .head_ctx     (cpl_head_ctx),
-      .count        (cpl_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seal_valid(pack_ctl_cpl_valid),
+      .seal_cpl  (pack_ctl_cpl),
+      .seal_ctx  (seal_cpl_ctx),
+      .open_valid(lz4d_ctl_cpl_valid),
+      .open_cpl  (lz4d_ctl_cpl),
+      .open_ctx  (open_cpl_ctx),
+      .pop       (cpl_pop),
+      .head_valid(cpl_head_valid),
+      .head      (cpl_head),
+      .head_ctx  (cpl_head_ctx),
+      .count     (cpl_count)
   );
 
   // ==========================================================================

@@ -366,7 +366,7 @@ module ade_ctl_chk
   // seal completion is pushed ahead of an open one in the same cycle.
   localparam int CPL_PTR_W = $clog2(CPL_DEPTH);
 
-  cpl_t                 cpl_shadow_q   [CPL_DEPTH];
+  cpl_t                 cpl_shadow_q    [CPL_DEPTH];
   logic [CPL_PTR_W-1:0] cpl_shadow_rd_q;
   logic [CPL_PTR_W-1:0] cpl_shadow_wr_q;
 

@@ -20,7 +20,7 @@ module ade_ctl_cplq
     input  logic                       pop,
     output logic                       head_valid,
     output cpl_t                       head,
-    output logic [JOB_CTX_W-1:0]       head_ctx,
+    output logic [      JOB_CTX_W-1:0] head_ctx,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -73,7 +73,7 @@ module ade_ctl_cplq
     cpl_t                 entry_q;
     logic [JOB_CTX_W-1:0] entry_ctx_q;
     logic                 seal_write;
-    logic open_write;
+    logic                 open_write;
 
     assign seal_write = seal_valid && (wr_ptr_q == PTR_W'(i));
     assign open_write = open_valid &&

@@ -53,7 +53,7 @@ module ade_ctl_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input  cpl_t                   cpl_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [JOB_CTX_W-1:0]   cpl_head_ctx,
+    input  logic [  JOB_CTX_W-1:0] cpl_head_ctx,
     input  logic [CPL_COUNT_W-1:0] cpl_count,
     output logic                   cpl_pop,
 

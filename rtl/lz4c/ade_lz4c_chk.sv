@@ -85,10 +85,10 @@ module ade_lz4c_chk
     @(posedge clk) disable iff (!rst_n)
     ctl_lz4c_job_valid && !lz4c_ctl_job_ready |=>
       ctl_lz4c_job_valid
-      && ($stable(ctl_lz4c_job) || (ctl_all_zeroize_valid
-                              && ctl_all_zeroize_ctx == ctl_lz4c_job.ctx
-                              && ctl_lz4c_job.err == ERR_ZEROIZED))
-  );
+      && ($stable(
+      ctl_lz4c_job
+  ) || (ctl_all_zeroize_valid && ctl_all_zeroize_ctx == ctl_lz4c_job.ctx &&
+        ctl_lz4c_job.err == ERR_ZEROIZED)));
 
   a_seq_hold :
   assert property (

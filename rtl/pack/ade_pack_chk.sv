@@ -8,94 +8,93 @@ module ade_pack_chk
 // The checker reads only the fields it checks
 /* verilator lint_off UNUSEDSIGNAL */
 (
-  input logic                  clk,
-  input logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                  ctl_all_seal_slot,
-  input logic                  lz4c_pack_start_valid,
-  input seal_job_t             lz4c_pack_start_job,
-  input logic                  lz4c_pack_start_buf,
-  input logic                  lz4c_pack_seq_valid,
-  input logic                  pack_lz4c_seq_ready,
-  input logic [4:0]            lz4c_pack_lit_avail,
-  input logic [4:0]            pack_lz4c_lit_pop,
-  input logic                  pack_lz4c_hist_free,
-  input logic                  pack_lz4c_hist_free_buf,
+    input logic            ctl_all_seal_slot,
+    input logic            lz4c_pack_start_valid,
+    input seal_job_t       lz4c_pack_start_job,
+    input logic            lz4c_pack_start_buf,
+    input logic            lz4c_pack_seq_valid,
+    input logic            pack_lz4c_seq_ready,
+    input logic      [4:0] lz4c_pack_lit_avail,
+    input logic      [4:0] pack_lz4c_lit_pop,
+    input logic            pack_lz4c_hist_free,
+    input logic            pack_lz4c_hist_free_buf,
 
-  input logic                  pack_aes_req_valid,
-  input aes_req_t              pack_aes_req,
-  input logic                  ghash_pack_tag_valid,
+    input logic     pack_aes_req_valid,
+    input aes_req_t pack_aes_req,
+    input logic     ghash_pack_tag_valid,
 
-  input logic                  pack_ctl_cpl_valid,
-  input cpl_t                  pack_ctl_cpl,
+    input logic pack_ctl_cpl_valid,
+    input cpl_t pack_ctl_cpl,
 
-  input logic                  seal_out_tvalid,
-  input logic                  seal_out_tready,
-  input logic [63:0]           seal_out_tdata,
-  input logic [7:0]            seal_out_tkeep,
-  input logic                  seal_out_tlast,
-  input logic                  seal_out_tuser,
+    input logic        seal_out_tvalid,
+    input logic        seal_out_tready,
+    input logic [63:0] seal_out_tdata,
+    input logic [ 7:0] seal_out_tkeep,
+    input logic        seal_out_tlast,
+    input logic        seal_out_tuser,
 
-  input logic                  stage_wr_en,
-  input logic                  stage_wr_buf,
-  input logic [WORD_W-1:0]     stage_wr_addr,
-  input logic [REC_ID_W-1:0]   stage_wr_rec,
-  input logic                  stage_wr_last,
-  input logic                  stage_rd_en,
-  input logic                  stage_rd_buf,
-  input logic [WORD_W-1:0]     stage_rd_word,
-  input logic [REC_ID_W-1:0]   stage_rd_rec,
-  input logic                  out_push,
-  input logic                  out_push_ready,
-  input logic                  final_slot,
-  input logic                  phase_active,
-  input logic                  phase_due
+    input logic                stage_wr_en,
+    input logic                stage_wr_buf,
+    input logic [  WORD_W-1:0] stage_wr_addr,
+    input logic [REC_ID_W-1:0] stage_wr_rec,
+    input logic                stage_wr_last,
+    input logic                stage_rd_en,
+    input logic                stage_rd_buf,
+    input logic [  WORD_W-1:0] stage_rd_word,
+    input logic [REC_ID_W-1:0] stage_rd_rec,
+    input logic                out_push,
+    input logic                out_push_ready,
+    input logic                final_slot,
+    input logic                phase_active,
+    input logic                phase_due
 );
-/* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // seal_out stream
   // ==========================================================================
 
-  a_out_hold : assert property (
+  a_out_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     seal_out_tvalid && !seal_out_tready |=> seal_out_tvalid &&
-      $stable({seal_out_tdata, seal_out_tkeep, seal_out_tlast, seal_out_tuser})
-  );
+      $stable(
+      {seal_out_tdata, seal_out_tkeep, seal_out_tlast, seal_out_tuser}
+  ));
 
-  a_out_keep : assert property (
+  a_out_keep :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     seal_out_tvalid |-> (seal_out_tkeep == 8'hFF) || (seal_out_tkeep == 8'h00)
   );
 
-  a_out_error_beat : assert property (
+  a_out_error_beat :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     seal_out_tvalid |-> (seal_out_tkeep == 8'h00) == seal_out_tuser
   );
 
-  a_out_error_last : assert property (
+  a_out_error_last :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     seal_out_tvalid && seal_out_tuser |-> seal_out_tlast && (seal_out_tdata == 64'h0)
   );
 
-  a_out_fifo_room : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    out_push |-> out_push_ready
-  );
+  a_out_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready);
 
   // ==========================================================================
   // Schedule
   // ==========================================================================
 
-  a_req_seal_slot : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    pack_aes_req_valid |-> ctl_all_seal_slot
-  );
+  a_req_seal_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_aes_req_valid |-> ctl_all_seal_slot);
 
-  a_tag_in_slot : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    ghash_pack_tag_valid |-> final_slot
-  );
+  a_tag_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ghash_pack_tag_valid |-> final_slot);
 
   // A record whose start time has come must find the schedule idle, unless
   // seal_out backpressure has delayed the schedule since it was last idle.
@@ -111,19 +110,20 @@ module ade_pack_chk
     end
   end
 
-  a_no_overlap : assert property (
+  a_no_overlap :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     phase_due && phase_active |-> late_allowed_q
   );
 
   // Hash powers: LANES for every block until the last LANES - 1, which count
   // down to 1 on the length block, and bucket/16 + 2 hashed blocks in all.
-  logic [BKT_BLK_W:0] hashed_q;
-  logic [HPOW_W-1:0]  hpow_prev_q;
+  logic [  BKT_BLK_W:0] hashed_q;
+  logic [   HPOW_W-1:0] hpow_prev_q;
   logic [BKT_LEN_W-1:0] len_block_bucket;
-  logic               hashed_req;
+  logic                 hashed_req;
 
-  assign hashed_req       = pack_aes_req_valid && (pack_aes_req.side.hpow != '0);
+  assign hashed_req = pack_aes_req_valid && (pack_aes_req.side.hpow != '0);
   assign len_block_bucket = BKT_LEN_W'({pack_aes_req.data[111:104], pack_aes_req.data[119:112],
                                         pack_aes_req.data[127:120]} >> 3);
 
@@ -140,29 +140,34 @@ module ade_pack_chk
     end
   end
 
-  a_j0_unhashed : assert property (
+  a_j0_unhashed :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     pack_aes_req_valid && pack_aes_req.side.mask |-> pack_aes_req.side.hpow == '0
   );
 
-  a_hpow_first : assert property (
+  a_hpow_first :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     hashed_req && (hashed_q == '0) |-> pack_aes_req.side.hpow == HPOW_W'(GHASH_LANES)
   );
 
-  a_hpow_step : assert property (
+  a_hpow_step :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     hashed_req && (hashed_q != '0) |->
       (pack_aes_req.side.hpow == hpow_prev_q - 1'b1) ||
       ((hpow_prev_q == HPOW_W'(GHASH_LANES)) && (pack_aes_req.side.hpow == hpow_prev_q))
   );
 
-  a_hpow_last : assert property (
+  a_hpow_last :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     hashed_req |-> pack_aes_req.side.last == (pack_aes_req.side.hpow == HPOW_W'(1))
   );
 
-  a_hashed_count : assert property (
+  a_hashed_count :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     hashed_req && pack_aes_req.side.last |->
       (hashed_q + 1'b1) == (BKT_BLK_W + 1)'(len_block_bucket >> 4) + (BKT_BLK_W + 1)'(2)
@@ -174,10 +179,10 @@ module ade_pack_chk
 
   // The output phase may read a staging word only after the former wrote it
   // for the same record.
-  logic [REC_ID_W-1:0] word_rec_q   [2];
-  logic [WORD_W:0]     word_count_q [2];
-  logic                word_done_q  [2];
-  logic                word_seen_q  [2];
+  logic [REC_ID_W-1:0] word_rec_q  [2];
+  logic [    WORD_W:0] word_count_q[2];
+  logic                word_done_q [2];
+  logic                word_seen_q [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,14 +200,16 @@ module ade_pack_chk
     end
   end
 
-  a_stage_write_order : assert property (
+  a_stage_write_order :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     stage_wr_en && (stage_wr_addr != '0) |->
       word_seen_q[stage_wr_buf] && (word_rec_q[stage_wr_buf] == stage_wr_rec) &&
       ((WORD_W + 1)'(stage_wr_addr) == word_count_q[stage_wr_buf])
   );
 
-  a_stage_read_written : assert property (
+  a_stage_read_written :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     stage_rd_en |->
       word_seen_q[stage_rd_buf] && (word_rec_q[stage_rd_buf] == stage_rd_rec) &&
@@ -211,15 +218,11 @@ module ade_pack_chk
 
   // The local sequence banks always have room, so the compressor's sequence
   // queue never holds more than the entry on offer.
-  a_seq_taken : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    lz4c_pack_seq_valid |-> pack_lz4c_seq_ready
-  );
+  a_seq_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) lz4c_pack_seq_valid |-> pack_lz4c_seq_ready);
 
-  a_lit_pop : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    pack_lz4c_lit_pop <= lz4c_pack_lit_avail
-  );
+  a_lit_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_lz4c_lit_pop <= lz4c_pack_lit_avail);
 
   // ==========================================================================
   // Records
@@ -241,12 +244,14 @@ module ade_pack_chk
     end
   end
 
-  a_hist_free_held : assert property (
+  a_hist_free_held :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     pack_lz4c_hist_free |-> hist_held_q[pack_lz4c_hist_free_buf]
   );
 
-  a_hist_take_free : assert property (
+  a_hist_take_free :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     lz4c_pack_start_valid && (lz4c_pack_start_job.err == ERR_OK) |->
       !hist_held_q[lz4c_pack_start_buf]
@@ -255,10 +260,10 @@ module ade_pack_chk
   // One completion per record, in record order
   localparam int CPL_TRACK = 16;
 
-  logic [JOB_TAG_W-1:0]      track_tag_q [CPL_TRACK];
+  logic [        JOB_TAG_W-1:0] track_tag_q   [CPL_TRACK];
   logic [$clog2(CPL_TRACK)-1:0] track_wr_q;
   logic [$clog2(CPL_TRACK)-1:0] track_rd_q;
-  logic [$clog2(CPL_TRACK):0]   track_count_q;
+  logic [  $clog2(CPL_TRACK):0] track_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,17 +278,22 @@ module ade_pack_chk
       if (pack_ctl_cpl_valid) begin
         track_rd_q <= track_rd_q + 1'b1;
       end
-      track_count_q <= track_count_q + ($clog2(CPL_TRACK) + 1)'(lz4c_pack_start_valid) -
-                       ($clog2(CPL_TRACK) + 1)'(pack_ctl_cpl_valid);
+      track_count_q <= track_count_q + ($clog2(
+          CPL_TRACK
+      ) + 1)'(lz4c_pack_start_valid) - ($clog2(
+          CPL_TRACK
+      ) + 1)'(pack_ctl_cpl_valid);
     end
   end
 
-  a_cpl_once : assert property (
+  a_cpl_once :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     pack_ctl_cpl_valid |-> (track_count_q != '0) && (pack_ctl_cpl.tag == track_tag_q[track_rd_q])
   );
 
-  a_cpl_seal : assert property (
+  a_cpl_seal :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     pack_ctl_cpl_valid |-> (pack_ctl_cpl.op == OP_SEAL) &&
       ((pack_ctl_cpl.err == ERR_OK) == (pack_ctl_cpl.len != '0))

@@ -6,31 +6,31 @@ module ade_pack_form
   import ade_pkg::*;
   import ade_pack_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Decoded sequences
-  input  logic     [1:0]           win_valid,
-  input  seq_dec_t                 win_seq        [2],
-  output logic     [1:0]           win_take,
+    // Decoded sequences
+    input  logic     [1:0] win_valid,
+    input  seq_dec_t       win_seq  [2],
+    output logic     [1:0] win_take,
 
-  // Literal window
-  input  logic     [BLK_W-1:0]     lz4c_pack_lit_data,
-  input  logic     [4:0]           lz4c_pack_lit_avail,
-  output logic     [4:0]           pack_lz4c_lit_pop,
+    // Literal window
+    input  logic [BLK_W-1:0] lz4c_pack_lit_data,
+    input  logic [      4:0] lz4c_pack_lit_avail,
+    output logic [      4:0] pack_lz4c_lit_pop,
 
-  // Records in formation order
-  input  logic                     form_rec_valid,
-  input  form_rec_t                form_rec,
-  output logic                     form_rec_pop,
+    // Records in formation order
+    input  logic      form_rec_valid,
+    input  form_rec_t form_rec,
+    output logic      form_rec_pop,
 
-  // Staging write
-  output logic                     stage_wr_en,
-  output logic                     stage_wr_buf,
-  output logic     [WORD_W-1:0]    stage_wr_addr,
-  output logic     [BLK_W-1:0]     stage_wr_data,
-  output logic     [REC_ID_W-1:0]  stage_wr_rec,
-  output logic                     stage_wr_last
+    // Staging write
+    output logic                stage_wr_en,
+    output logic                stage_wr_buf,
+    output logic [  WORD_W-1:0] stage_wr_addr,
+    output logic [   BLK_W-1:0] stage_wr_data,
+    output logic [REC_ID_W-1:0] stage_wr_rec,
+    output logic                stage_wr_last
 );
 
   // ==========================================================================
@@ -42,46 +42,46 @@ module ade_pack_form
   // When the head is fresh and short, the next short sequence of the same
   // record follows it in the same chunk.
 
-  logic                 started_q;
-  logic [EXT_W-1:0]     rem_ext_q;
-  logic [REC_LEN_W-1:0] rem_lit_q;
-  logic [TAIL_W-1:0]    rem_tail_q;
-  logic                 rec_begun_q;
-  logic                 bubble_q;
+  logic                     started_q;
+  logic     [    EXT_W-1:0] rem_ext_q;
+  logic     [REC_LEN_W-1:0] rem_lit_q;
+  logic     [   TAIL_W-1:0] rem_tail_q;
+  logic                     rec_begun_q;
+  logic                     bubble_q;
 
   // A chunk reads only the fields its segments need
   /* verilator lint_off UNUSEDSIGNAL */
-  seq_dec_t             head;
-  seq_dec_t             next;
+  seq_dec_t                 head;
+  seq_dec_t                 next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [EXT_W-1:0]     cur_ext;
-  logic [REC_LEN_W-1:0] cur_lit;
-  logic [TAIL_W-1:0]    cur_tail;
-  logic [5:0]           ext_clip;
-  logic [5:0]           lit_clip;
-  logic [5:0]           tail_clip;
-  logic [5:0]           avail;
-  logic [5:0]           size_tok;
-  logic [5:0]           size_ext;
-  logic [5:0]           size_lit;
-  logic [5:0]           size_tail;
-  logic [5:0]           size_next_lit;
-  logic [5:0]           size_next_tail;
-  logic                 ext_done;
-  logic                 lit_done;
-  logic                 head_done;
-  logic                 pair;
-  logic                 can_form;
-  logic [5:0]           chunk_len;
-  logic                 fire;
-  logic                 fire_last;
+  logic     [    EXT_W-1:0] cur_ext;
+  logic     [REC_LEN_W-1:0] cur_lit;
+  logic     [   TAIL_W-1:0] cur_tail;
+  logic     [          5:0] ext_clip;
+  logic     [          5:0] lit_clip;
+  logic     [          5:0] tail_clip;
+  logic     [          5:0] avail;
+  logic     [          5:0] size_tok;
+  logic     [          5:0] size_ext;
+  logic     [          5:0] size_lit;
+  logic     [          5:0] size_tail;
+  logic     [          5:0] size_next_lit;
+  logic     [          5:0] size_next_tail;
+  logic                     ext_done;
+  logic                     lit_done;
+  logic                     head_done;
+  logic                     pair;
+  logic                     can_form;
+  logic     [          5:0] chunk_len;
+  logic                     fire;
+  logic                     fire_last;
 
-  assign head = win_seq[0];
-  assign next = win_seq[1];
+  assign head      = win_seq[0];
+  assign next      = win_seq[1];
 
-  assign cur_ext  = started_q ? rem_ext_q : head.lit_ext;
-  assign cur_lit  = started_q ? rem_lit_q : head.lit_len;
-  assign cur_tail = started_q ? rem_tail_q : head.tail_len;
+  assign cur_ext   = started_q ? rem_ext_q : head.lit_ext;
+  assign cur_lit   = started_q ? rem_lit_q : head.lit_len;
+  assign cur_tail  = started_q ? rem_tail_q : head.tail_len;
 
   assign ext_clip  = (32'(cur_ext) > 32'd16) ? 6'd16 : 6'(cur_ext);
   assign lit_clip  = (32'(cur_lit) > 32'd16) ? 6'd16 : 6'(cur_lit);
@@ -107,19 +107,19 @@ module ade_pack_form
                 ((6'(head.pair_bytes) + 6'(next.pair_bytes)) <= 6'd16) &&
                 ((6'(head.lit_len) + 6'(next.lit_len)) <= avail);
 
-  assign size_next_lit  = pair ? 6'(next.lit_len) : 6'd0;
+  assign size_next_lit = pair ? 6'(next.lit_len) : 6'd0;
   assign size_next_tail = pair ? 6'(next.tail_len) : 6'd0;
 
   assign chunk_len = size_tok + size_ext + size_lit + size_tail +
                      (pair ? 6'd1 : 6'd0) + size_next_lit + size_next_tail;
 
-  assign can_form  = win_valid[0] && form_rec_valid && !bubble_q;
-  assign fire      = can_form && (chunk_len != 6'd0);
+  assign can_form = win_valid[0] && form_rec_valid && !bubble_q;
+  assign fire = can_form && (chunk_len != 6'd0);
   assign fire_last = fire && (pair ? next.last : (head_done && head.last));
 
-  assign win_take          = !fire ? 2'd0 : pair ? 2'd2 : head_done ? 2'd1 : 2'd0;
+  assign win_take = !fire ? 2'd0 : pair ? 2'd2 : head_done ? 2'd1 : 2'd0;
   assign pack_lz4c_lit_pop = fire ? 5'(size_lit + size_next_lit) : 5'd0;
-  assign form_rec_pop      = fire_last;
+  assign form_rec_pop = fire_last;
 
   // ==========================================================================
   // Progress
@@ -151,16 +151,16 @@ module ade_pack_form
   // Chunk bytes
   // ==========================================================================
 
-  logic [5:0]      edge_ext;
-  logic [5:0]      edge_lit;
-  logic [5:0]      edge_tail;
-  logic [5:0]      edge_next_tok;
-  logic [5:0]      edge_next_lit;
-  logic [5:0]      edge_next_tail;
-  logic [5:0]      next_lit_shift;
+  logic [     5:0] edge_ext;
+  logic [     5:0] edge_lit;
+  logic [     5:0] edge_tail;
+  logic [     5:0] edge_next_tok;
+  logic [     5:0] edge_next_lit;
+  logic [     5:0] edge_next_tail;
+  logic [     5:0] next_lit_shift;
   logic [TAIL_W:0] tail_done_base;
-  logic [7:0]      lit_byte   [16];
-  logic [7:0]      chunk_byte [16];
+  logic [     7:0] lit_byte       [16];
+  logic [     7:0] chunk_byte     [16];
 
   for (genvar i = 0; i < 16; i++) begin : g_lit_byte
     assign lit_byte[i] = lz4c_pack_lit_data[8*i+:8];
@@ -177,9 +177,9 @@ module ade_pack_form
 
   always_comb begin
     for (int k = 0; k < 16; k++) begin
-      logic [5:0]      pos;
+      logic [     5:0] pos;
       logic [TAIL_W:0] tail_index;
-      logic [5:0]      next_index;
+      logic [     5:0] next_index;
       pos        = 6'(k);
       tail_index = tail_done_base + (TAIL_W + 1)'(pos - edge_tail);
       next_index = pos - edge_next_tail;
@@ -188,7 +188,7 @@ module ade_pack_form
       end else if (pos < edge_lit) begin
         chunk_byte[k] = (ext_done && (pos - edge_ext == size_ext - 6'd1)) ? head.lit_rem : 8'hFF;
       end else if (pos < edge_tail) begin
-        chunk_byte[k] = lit_byte[4'(pos - edge_lit)];
+        chunk_byte[k] = lit_byte[4'(pos-edge_lit)];
       end else if (pos < edge_next_tok) begin
         if (tail_index == '0) begin
           chunk_byte[k] = head.offset[7:0];
@@ -202,7 +202,7 @@ module ade_pack_form
       end else if (pos < edge_next_lit) begin
         chunk_byte[k] = next.token;
       end else if (pos < edge_next_tail) begin
-        chunk_byte[k] = lit_byte[4'(pos - next_lit_shift)];
+        chunk_byte[k] = lit_byte[4'(pos-next_lit_shift)];
       end else if (next_index == 6'd0) begin
         chunk_byte[k] = next.offset[7:0];
       end else if (next_index == 6'd1) begin
@@ -220,8 +220,8 @@ module ade_pack_form
   // ==========================================================================
 
   logic                chunk_valid_q;
-  logic [7:0]          chunk_q       [16];
-  logic [4:0]          chunk_len_q;
+  logic [         7:0] chunk_q       [16];
+  logic [         4:0] chunk_len_q;
   logic                chunk_first_q;
   logic                chunk_last_q;
   logic                chunk_buf_q;
@@ -256,17 +256,17 @@ module ade_pack_form
   // instruction fetch, section IFU). A record starts with three placeholder
   // bytes where the prefix is inserted at output.
 
-  logic [7:0]          left_q      [16];
-  logic [4:0]          left_cnt_q;
-  logic [WORD_W-1:0]   wptr_q;
+  logic [         7:0] left_q      [16];
+  logic [         4:0] left_cnt_q;
+  logic [  WORD_W-1:0] wptr_q;
   logic                flush_q;
   logic                flush_buf_q;
   logic [REC_ID_W-1:0] flush_rec_q;
 
-  logic [4:0]          base_cnt;
-  logic [WORD_W-1:0]   base_ptr;
-  logic [5:0]          total;
-  logic [7:0]          joined      [32];
+  logic [         4:0] base_cnt;
+  logic [  WORD_W-1:0] base_ptr;
+  logic [         5:0] total;
+  logic [         7:0] joined      [32];
   logic                full_word;
 
   assign base_cnt  = chunk_first_q ? 5'd3 : left_cnt_q;
@@ -289,8 +289,8 @@ module ade_pack_form
   end
 
   logic                wr_en_d;
-  logic [WORD_W-1:0]   wr_addr_d;
-  logic [7:0]          wr_word_d   [16];
+  logic [  WORD_W-1:0] wr_addr_d;
+  logic [         7:0] wr_word_d [16];
   logic                wr_last_d;
   logic                wr_buf_d;
   logic [REC_ID_W-1:0] wr_rec_d;
@@ -349,8 +349,8 @@ module ade_pack_form
 
   logic                wr_en_q;
   logic                wr_buf_q;
-  logic [WORD_W-1:0]   wr_addr_q;
-  logic [BLK_W-1:0]    wr_data_q;
+  logic [  WORD_W-1:0] wr_addr_q;
+  logic [   BLK_W-1:0] wr_data_q;
   logic [REC_ID_W-1:0] wr_rec_q;
   logic                wr_last_q;
 

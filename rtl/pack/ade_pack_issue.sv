@@ -6,34 +6,34 @@ module ade_pack_issue
   import ade_pkg::*;
   import ade_pack_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                    ctl_all_zeroize_valid,
-  input  logic [CTX_W-1:0]        ctl_all_zeroize_ctx,
+    input logic             ctl_all_zeroize_valid,
+    input logic [CTX_W-1:0] ctl_all_zeroize_ctx,
 
-  input  logic                    item_valid,
-  input  item_t                   item,
+    input logic  item_valid,
+    input item_t item,
 
-  // Raw record reads from the history buffer
-  output logic                    pack_lz4c_raw_valid,
-  output logic                    pack_lz4c_raw_buf,
-  output logic [REC_ADDR_W-4:0]   pack_lz4c_raw_word,
-  input  logic [BLK_W-1:0]        lz4c_pack_raw_data,
+    // Raw record reads from the history buffer
+    output logic                  pack_lz4c_raw_valid,
+    output logic                  pack_lz4c_raw_buf,
+    output logic [REC_ADDR_W-4:0] pack_lz4c_raw_word,
+    input  logic [     BLK_W-1:0] lz4c_pack_raw_data,
 
-  // Staging reads
-  output logic                    stage_rd_en,
-  output logic                    stage_rd_buf,
-  output logic [WORD_W-1:0]       stage_rd_word,
-  output logic [REC_ID_W-1:0]     stage_rd_rec,
-  input  logic [BLK_W-1:0]        stage_rd_data [2],
-  input  logic [15:0]             stage_ovf     [2],
+    // Staging reads
+    output logic                stage_rd_en,
+    output logic                stage_rd_buf,
+    output logic [  WORD_W-1:0] stage_rd_word,
+    output logic [REC_ID_W-1:0] stage_rd_rec,
+    input  logic [   BLK_W-1:0] stage_rd_data[2],
+    input  logic [        15:0] stage_ovf    [2],
 
-  // AES requests and schedule markers
-  output logic                    pack_aes_req_valid,
-  output aes_req_t                pack_aes_req,
-  output logic                    marker,
-  output logic [1:0]              drop_release
+    // AES requests and schedule markers
+    output logic           pack_aes_req_valid,
+    output aes_req_t       pack_aes_req,
+    output logic           marker,
+    output logic     [1:0] drop_release
 );
 
   if (RAW_RD_LAT != 2) begin : g_bad_raw_lat
@@ -73,18 +73,18 @@ module ade_pack_issue
     return valid && hit && (kind inside {ITEM_HDR, ITEM_BODY});
   endfunction
 
-  logic s1_hit;
-  logic s2_hit;
-  logic s3_hit;
+  logic              s1_hit;
+  logic              s2_hit;
+  logic              s3_hit;
 
   // ==========================================================================
   // Stage 1: raw read, counter
   // ==========================================================================
 
-  logic             s2_valid_q;
-  item_t            s2_q;
-  logic [BLK_W-1:0] s2_ctr_q;
-  logic [BLK_W-1:0] ctr_d;
+  logic              s2_valid_q;
+  item_t             s2_q;
+  logic  [BLK_W-1:0] s2_ctr_q;
+  logic  [BLK_W-1:0] ctr_d;
 
   assign pack_lz4c_raw_valid = item_valid && (item.kind == ITEM_BODY) && item.src_raw;
   assign pack_lz4c_raw_buf   = item.hist_buf;
@@ -118,18 +118,18 @@ module ade_pack_issue
   // Stage 2: staging read
   // ==========================================================================
 
-  logic             s3_valid_q;
+  logic              s3_valid_q;
   // The IV, history buffer and record id are spent by this stage
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t            s3_q;
+  item_t             s3_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BLK_W-1:0] s3_ctr_q;
+  logic  [BLK_W-1:0] s3_ctr_q;
 
   assign stage_rd_en   = s2_valid_q && (s2_q.kind == ITEM_BODY) && s2_q.src_stage &&
                          (s2_q.word < WORD_W'(STAGE_DEPTH));
-  assign stage_rd_buf  = s2_q.stage_buf;
+  assign stage_rd_buf = s2_q.stage_buf;
   assign stage_rd_word = s2_q.word;
-  assign stage_rd_rec  = s2_q.rec;
+  assign stage_rd_rec = s2_q.rec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,15 +215,19 @@ module ade_pack_issue
   end
 
   assign pack_aes_req_valid = req_valid_q;
-  assign pack_aes_req       = req_q;
-  assign marker             = marker_q;
+  assign pack_aes_req = req_q;
+  assign marker = marker_q;
 
   assign s1_hit = zero_match(zeroize_valid, zeroize_ctx, item.ctx);
   assign s2_hit = zero_match(zeroize_valid, zeroize_ctx, s2_q.ctx);
   assign s3_hit = zero_match(zeroize_valid, zeroize_ctx, s3_q.ctx);
 
-  assign drop_release = 2'(dropped_reserved(item_valid, s1_hit, item.kind)) +
-                        2'(dropped_reserved(s2_valid_q, s2_hit, s2_q.kind)) +
-                        2'(dropped_reserved(s3_valid_q, s3_hit, s3_q.kind));
+  assign drop_release = 2'(dropped_reserved(
+      item_valid, s1_hit, item.kind
+  )) + 2'(dropped_reserved(
+      s2_valid_q, s2_hit, s2_q.kind
+  )) + 2'(dropped_reserved(
+      s3_valid_q, s3_hit, s3_q.kind
+  ));
 
 endmodule

@@ -6,44 +6,44 @@ module ade_pack_out
   import ade_pkg::*;
   import ade_pack_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                   ctl_all_zeroize_valid,
-  input  logic [CTX_W-1:0]       ctl_all_zeroize_ctx,
+    input logic             ctl_all_zeroize_valid,
+    input logic [CTX_W-1:0] ctl_all_zeroize_ctx,
 
-  // Records in schedule order
-  input  logic                   desc_push,
-  input  desc_t                  desc,
-  output logic                   desc_room,
+    // Records in schedule order
+    input  logic  desc_push,
+    input  desc_t desc,
+    output logic  desc_room,
 
-  // Schedule markers, aligned with requests
-  input  logic                   marker,
+    // Schedule markers, aligned with requests
+    input logic marker,
 
-  input  logic                   aes_seal_rsp_valid,
-  // The seal side hashes dout, so din is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  aes_rsp_t               aes_seal_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                   ghash_pack_tag_valid,
-  input  tag_t                   ghash_pack_tag,
+    input logic     aes_seal_rsp_valid,
+    // The seal side hashes dout, so din is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input aes_rsp_t aes_seal_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     ghash_pack_tag_valid,
+    input tag_t     ghash_pack_tag,
 
-  // Output accounting
-  output logic [OUT_COUNT_W-1:0] out_count,
-  output logic                   out_release,
-  output logic                   out_push,
-  output logic                   out_push_ready,
-  output logic                   final_slot,
+    // Output accounting
+    output logic [OUT_COUNT_W-1:0] out_count,
+    output logic                   out_release,
+    output logic                   out_push,
+    output logic                   out_push_ready,
+    output logic                   final_slot,
 
-  output logic                   pack_ctl_cpl_valid,
-  output cpl_t                   pack_ctl_cpl,
+    output logic pack_ctl_cpl_valid,
+    output cpl_t pack_ctl_cpl,
 
-  output logic                   seal_out_tvalid,
-  input  logic                   seal_out_tready,
-  output logic [63:0]            seal_out_tdata,
-  output logic [7:0]             seal_out_tkeep,
-  output logic                   seal_out_tlast,
-  output logic                   seal_out_tuser
+    output logic        seal_out_tvalid,
+    input  logic        seal_out_tready,
+    output logic [63:0] seal_out_tdata,
+    output logic [ 7:0] seal_out_tkeep,
+    output logic        seal_out_tlast,
+    output logic        seal_out_tuser
 );
 
   logic             zeroize_valid;
@@ -73,11 +73,11 @@ module ade_pack_out
     logic [BLK_W-1:0] data;
   } entry_t;
 
-  logic [AES_LAT-1:0] marker_line_q;
-  entry_t             entry_d;
-  logic [TAG_LAT-1:0] tag_valid_q;
-  entry_t             tag_line_q [TAG_LAT];
-  entry_t             entry;
+  logic   [AES_LAT-1:0] marker_line_q;
+  entry_t               entry_d;
+  logic   [TAG_LAT-1:0] tag_valid_q;
+  entry_t               tag_line_q    [TAG_LAT];
+  entry_t               entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,14 +136,14 @@ module ade_pack_out
 
   localparam int DESC_AW = $clog2(DESC_DEPTH);
 
-  desc_t                desc_q      [DESC_DEPTH];
-  logic [DESC_DEPTH-1:0] desc_kill_q;
-  logic [DESC_AW-1:0]   desc_wr_q;
-  logic [DESC_AW-1:0]   desc_rd_q;
-  logic [DESC_AW:0]     desc_count_q;
-  logic                 desc_pop;
-  desc_t                head;
-  logic                 head_killed;
+  desc_t                  desc_q       [DESC_DEPTH];
+  logic  [DESC_DEPTH-1:0] desc_kill_q;
+  logic  [   DESC_AW-1:0] desc_wr_q;
+  logic  [   DESC_AW-1:0] desc_rd_q;
+  logic  [     DESC_AW:0] desc_count_q;
+  logic                   desc_pop;
+  desc_t                  head;
+  logic                   head_killed;
 
   function automatic logic [DESC_AW-1:0] desc_next(logic [DESC_AW-1:0] ptr);
     return (ptr == DESC_AW'(DESC_DEPTH - 1)) ? '0 : ptr + DESC_AW'(1);
@@ -236,18 +236,18 @@ module ade_pack_out
   out_entry_t fifo_out;
 
   ade_fifo #(
-    .WIDTH($bits(out_entry_t)),
-    .DEPTH(OUT_DEPTH)
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (fifo_in_valid),
-    .in_ready (fifo_in_ready),
-    .in_data  (fifo_in),
-    .out_valid(fifo_out_valid),
-    .out_ready(fifo_out_ready),
-    .out_data (fifo_out),
-    .count    (out_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_in_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out),
+      .count    (out_count)
   );
 
   // ==========================================================================
@@ -269,12 +269,12 @@ module ade_pack_out
     end
   end
 
-  assign fifo_out_ready  = accept && (is_err || beat_q);
-  assign seal_out_tvalid = fifo_out_valid;
-  assign seal_out_tdata  = is_err ? 64'h0 : beat_q ? fifo_out.data[127:64] : fifo_out.data[63:0];
-  assign seal_out_tkeep  = is_err ? 8'h00 : 8'hFF;
-  assign seal_out_tlast  = is_err || (beat_q && (fifo_out.kind == OUT_TAG));
-  assign seal_out_tuser  = is_err;
+  assign fifo_out_ready     = accept && (is_err || beat_q);
+  assign seal_out_tvalid    = fifo_out_valid;
+  assign seal_out_tdata     = is_err ? 64'h0 : beat_q ? fifo_out.data[127:64] : fifo_out.data[63:0];
+  assign seal_out_tkeep     = is_err ? 8'h00 : 8'hFF;
+  assign seal_out_tlast     = is_err || (beat_q && (fifo_out.kind == OUT_TAG));
+  assign seal_out_tuser     = is_err;
 
   assign pack_ctl_cpl_valid = accept && seal_out_tlast;
   assign pack_ctl_cpl       = fifo_out.cpl;

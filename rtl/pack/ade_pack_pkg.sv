@@ -13,32 +13,32 @@ package ade_pack_pkg;
   // End of compression to the J0 request, before rounding up to a seal slot.
   // Five is the floor set by the request pipeline, and it is enough because
   // the last sequence of a record is on offer when its compression ends.
-  localparam int OUT_OFFSET    = 5;
+  localparam int OUT_OFFSET = 5;
 
   // Decision to AES request: raw read, staging read, block formation
-  localparam int REQ_LAT       = 4;
+  localparam int REQ_LAT = 4;
 
-  localparam int STAGE_DEPTH   = MAX_REC_BYTES / 16;
-  localparam int STAGE_AW      = $clog2(STAGE_DEPTH);
-  localparam int WORD_W        = BKT_BLK_W;
+  localparam int STAGE_DEPTH = MAX_REC_BYTES / 16;
+  localparam int STAGE_AW = $clog2(STAGE_DEPTH);
+  localparam int WORD_W = BKT_BLK_W;
 
   // Sequences are held locally so that two can be formed per cycle while a
   // long literal run of the previous record still occupies the former.
   localparam int SEQ_BANK_DEPTH = MAX_REC_BYTES / 32 + 16;
 
-  localparam int EXT_W         = $clog2(MAX_REC_BYTES / 255 + 2);
-  localparam int TAIL_W        = EXT_W + 1;
-  localparam int REC_SLOTS     = 4;
-  localparam int REC_ID_W      = 2;
-  localparam int WAIT_W        = $clog2(OUT_OFFSET + 1);
-  localparam int FREE_W        = 16;
+  localparam int EXT_W = $clog2(MAX_REC_BYTES / 255 + 2);
+  localparam int TAIL_W = EXT_W + 1;
+  localparam int REC_SLOTS = 4;
+  localparam int REC_ID_W = 2;
+  localparam int WAIT_W = $clog2(OUT_OFFSET + 1);
+  localparam int FREE_W = 16;
 
   // Every block between a decision and its output FIFO write holds a
   // reserved entry, so the FIFO covers one block per seal slot of that span.
-  localparam int OUT_SPAN      = REQ_LAT + AES_LAT + TAG_LAT;
-  localparam int OUT_DEPTH     = 2 ** $clog2(OUT_SPAN / 2 + 4);
-  localparam int OUT_COUNT_W   = $clog2(OUT_DEPTH + 1);
-  localparam int DESC_DEPTH    = 2 ** $clog2(OUT_SPAN / 2 + 4);
+  localparam int OUT_SPAN = REQ_LAT + AES_LAT + TAG_LAT;
+  localparam int OUT_DEPTH = 2 ** $clog2(OUT_SPAN / 2 + 4);
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int DESC_DEPTH = 2 ** $clog2(OUT_SPAN / 2 + 4);
 
   // ==========================================================================
   // Sequence former
@@ -145,7 +145,7 @@ package ade_pack_pkg;
   function automatic logic [EXT_W+7:0] ext_of(logic [REC_LEN_W-1:0] n);
     logic [REC_LEN_W-1:0] x;
     logic [REC_LEN_W+1:0] quot;
-    logic [7:0]           rem;
+    logic [          7:0] rem;
     if (n < REC_LEN_W'(15)) begin
       return '0;
     end
@@ -156,32 +156,32 @@ package ade_pack_pkg;
   endfunction
 
   function automatic seq_dec_t seq_decode(lz4_seq_t seq);
-    seq_dec_t             dec;
-    logic [EXT_W+7:0]     lit_field;
-    logic [EXT_W+7:0]     match_field;
-    logic [REC_LEN_W-1:0] match_extra;
-    logic [REC_LEN_W+1:0] total;
-    logic [3:0]           lit_nib;
-    logic [3:0]           match_nib;
+    seq_dec_t                 dec;
+    logic     [    EXT_W+7:0] lit_field;
+    logic     [    EXT_W+7:0] match_field;
+    logic     [REC_LEN_W-1:0] match_extra;
+    logic     [REC_LEN_W+1:0] total;
+    logic     [          3:0] lit_nib;
+    logic     [          3:0] match_nib;
 
     match_extra = seq.last ? '0 : seq.match_len - REC_LEN_W'(4);
-    lit_field   = ext_of(seq.lit_len);
+    lit_field = ext_of(seq.lit_len);
     match_field = ext_of(match_extra);
-    lit_nib     = (seq.lit_len >= REC_LEN_W'(15)) ? 4'hF : seq.lit_len[3:0];
-    match_nib   = (match_extra >= REC_LEN_W'(15)) ? 4'hF : match_extra[3:0];
+    lit_nib = (seq.lit_len >= REC_LEN_W'(15)) ? 4'hF : seq.lit_len[3:0];
+    match_nib = (match_extra >= REC_LEN_W'(15)) ? 4'hF : match_extra[3:0];
 
-    dec.lit_len   = seq.lit_len;
-    dec.offset    = seq.offset;
-    dec.last      = seq.last;
-    dec.token     = {lit_nib, match_nib};
-    dec.lit_ext   = lit_field[EXT_W+7:8];
-    dec.lit_rem   = lit_field[7:0];
+    dec.lit_len = seq.lit_len;
+    dec.offset = seq.offset;
+    dec.last = seq.last;
+    dec.token = {lit_nib, match_nib};
+    dec.lit_ext = lit_field[EXT_W+7:8];
+    dec.lit_rem = lit_field[7:0];
     dec.match_ext = seq.last ? '0 : match_field[EXT_W+7:8];
     dec.match_rem = match_field[7:0];
-    dec.tail_len  = seq.last ? '0 : TAIL_W'(dec.match_ext) + TAIL_W'(2);
+    dec.tail_len = seq.last ? '0 : TAIL_W'(dec.match_ext) + TAIL_W'(2);
 
     total = (REC_LEN_W + 2)'(1) + (REC_LEN_W + 2)'(seq.lit_len) + (REC_LEN_W + 2)'(dec.tail_len);
-    dec.pairable   = (dec.lit_ext == '0) && (total <= (REC_LEN_W + 2)'(16));
+    dec.pairable = (dec.lit_ext == '0) && (total <= (REC_LEN_W + 2)'(16));
     dec.pair_bytes = total[4:0];
     return dec;
   endfunction

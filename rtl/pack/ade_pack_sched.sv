@@ -6,52 +6,52 @@ module ade_pack_sched
   import ade_pkg::*;
   import ade_pack_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                   ctl_all_seal_slot,
-  input  logic                   ctl_all_zeroize_valid,
-  input  logic [CTX_W-1:0]       ctl_all_zeroize_ctx,
+    input logic             ctl_all_seal_slot,
+    input logic             ctl_all_zeroize_valid,
+    input logic [CTX_W-1:0] ctl_all_zeroize_ctx,
 
-  // Admission and record events
-  input  logic                   lz4c_pack_cand_valid,
-  input  logic [REC_LEN_W-1:0]   lz4c_pack_cand_len,
-  // A candidate's own bucket does not matter, only when its phase would start
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  gran_e                  lz4c_pack_cand_gran,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                   pack_lz4c_admit,
-  input  logic                   lz4c_pack_start_valid,
-  input  seal_job_t              lz4c_pack_start_job,
-  input  logic                   lz4c_pack_start_buf,
-  input  logic                   lz4c_pack_end_valid,
-  // The history buffer and has_seqs are known from the start of the record
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  seal_rec_t              lz4c_pack_end_rec,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                   pack_lz4c_hist_free,
-  output logic                   pack_lz4c_hist_free_buf,
+    // Admission and record events
+    input  logic                      lz4c_pack_cand_valid,
+    input  logic      [REC_LEN_W-1:0] lz4c_pack_cand_len,
+    // A candidate's own bucket does not matter, only when its phase would start
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gran_e                     lz4c_pack_cand_gran,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      pack_lz4c_admit,
+    input  logic                      lz4c_pack_start_valid,
+    input  seal_job_t                 lz4c_pack_start_job,
+    input  logic                      lz4c_pack_start_buf,
+    input  logic                      lz4c_pack_end_valid,
+    // The history buffer and has_seqs are known from the start of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seal_rec_t                 lz4c_pack_end_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      pack_lz4c_hist_free,
+    output logic                      pack_lz4c_hist_free_buf,
 
-  // Records for the former
-  output logic                   form_rec_valid,
-  output form_rec_t              form_rec,
-  input  logic                   form_rec_pop,
+    // Records for the former
+    output logic      form_rec_valid,
+    output form_rec_t form_rec,
+    input  logic      form_rec_pop,
 
-  // Output accounting
-  input  logic [OUT_COUNT_W-1:0] out_count,
-  input  logic                   out_release,
-  input  logic [1:0]             drop_release,
-  input  logic                   desc_room,
+    // Output accounting
+    input logic [OUT_COUNT_W-1:0] out_count,
+    input logic                   out_release,
+    input logic [            1:0] drop_release,
+    input logic                   desc_room,
 
-  // Decided items and records
-  output logic                   item_valid,
-  output item_t                  item,
-  output logic                   desc_push,
-  output desc_t                  desc,
+    // Decided items and records
+    output logic  item_valid,
+    output item_t item,
+    output logic  desc_push,
+    output desc_t desc,
 
-  // Schedule state
-  output logic                   phase_active,
-  output logic                   phase_due
+    // Schedule state
+    output logic phase_active,
+    output logic phase_due
 );
 
   localparam int K_CONST = LZ4C_DRAIN + OUT_OFFSET;
@@ -80,13 +80,13 @@ module ade_pack_sched
   // Record table
   // ==========================================================================
 
-  rec_t                 tbl_q       [REC_SLOTS];
+  rec_t                 tbl_q          [REC_SLOTS];
   logic [REC_SLOTS-1:0] tbl_valid_q;
-  logic [WAIT_W-1:0]    wait_q      [REC_SLOTS];
-  logic [REC_ID_W-1:0]  alloc_ptr_q;
-  logic [REC_ID_W-1:0]  head_ptr_q;
-  logic [REC_ID_W-1:0]  end_ptr_q;
-  logic [1:0]           stage_busy_q;
+  logic [   WAIT_W-1:0] wait_q         [REC_SLOTS];
+  logic [ REC_ID_W-1:0] alloc_ptr_q;
+  logic [ REC_ID_W-1:0] head_ptr_q;
+  logic [ REC_ID_W-1:0] end_ptr_q;
+  logic [          1:0] stage_busy_q;
   logic                 stage_next_q;
 
   logic                 start_good;
@@ -186,18 +186,18 @@ module ade_pack_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   ade_fifo #(
-    .WIDTH($bits(form_rec_t)),
-    .DEPTH(REC_SLOTS)
+      .WIDTH($bits(form_rec_t)),
+      .DEPTH(REC_SLOTS)
   ) u_form_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (start_good),
-    .in_ready (form_fifo_ready),
-    .in_data  ({start_stage, alloc_ptr_q}),
-    .out_valid(form_rec_valid),
-    .out_ready(form_rec_pop),
-    .out_data (form_rec),
-    .count    (form_fifo_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (start_good),
+      .in_ready (form_fifo_ready),
+      .in_data  ({start_stage, alloc_ptr_q}),
+      .out_valid(form_rec_valid),
+      .out_ready(form_rec_pop),
+      .out_data (form_rec),
+      .count    (form_fifo_count)
   );
 
   // ==========================================================================
@@ -208,16 +208,16 @@ module ade_pack_sched
   // phase. It holds still while that record may still be taking input, so an
   // input gap of the previous packet cannot make two phases overlap.
 
-  logic [FREE_W-1:0]    free_in_q;
+  logic [   FREE_W-1:0] free_in_q;
   logic [REC_LEN_W-1:0] input_left_q;
   logic                 latest_open_q;
   logic                 admit_q;
 
-  logic [FREE_W-1:0]    cand_start;
-  logic [FREE_W-1:0]    start_span;
-  logic [FREE_W-1:0]    start_bound;
-  logic [FREE_W-1:0]    end_bound;
-  logic [FREE_W-1:0]    free_dec;
+  logic [   FREE_W-1:0] cand_start;
+  logic [   FREE_W-1:0] start_span;
+  logic [   FREE_W-1:0] start_bound;
+  logic [   FREE_W-1:0] end_bound;
+  logic [   FREE_W-1:0] free_dec;
   logic                 end_new;
   logic                 end_latest;
   logic [BKT_LEN_W-1:0] end_payload;
@@ -235,22 +235,26 @@ module ade_pack_sched
 
   assign cand_start = FREE_W'(1) + start_delay(lz4c_pack_cand_len);
 
-  assign start_span = start_delay(lz4c_pack_start_job.len) +
-                      phase_cycles(bucket_of(BKT_LEN_W'(lz4c_pack_start_job.len) + BKT_LEN_W'(3),
-                                             lz4c_pack_start_job.gran)) - FREE_W'(1);
+  assign start_span = start_delay(
+      lz4c_pack_start_job.len
+  ) + phase_cycles(
+      bucket_of(BKT_LEN_W'(lz4c_pack_start_job.len) + BKT_LEN_W'(3), lz4c_pack_start_job.gran)
+  ) - FREE_W'(1);
 
-  assign free_dec    = (free_in_q != '0) ? free_in_q - FREE_W'(1) : '0;
+  assign free_dec = (free_in_q != '0) ? free_in_q - FREE_W'(1) : '0;
   assign start_bound = ((free_dec > FREE_W'(REQ_LAT + 4)) ? free_dec : FREE_W'(REQ_LAT + 4)) +
                        FREE_W'(4);
 
-  assign end_new     = lz4c_pack_start_valid && (end_ptr_q == alloc_ptr_q);
+  assign end_new = lz4c_pack_start_valid && (end_ptr_q == alloc_ptr_q);
   assign end_latest  = lz4c_pack_end_valid &&
                        (end_new || (!lz4c_pack_start_valid && (end_ptr_q + REC_ID_W'(1) == alloc_ptr_q)));
   assign end_payload = lz4c_pack_end_rec.compressed ? BKT_LEN_W'(lz4c_pack_end_rec.lz4_len) :
                                                       BKT_LEN_W'(lz4c_pack_end_rec.job.len);
-  assign end_bucket  = bucket_of(end_payload + BKT_LEN_W'(3), lz4c_pack_end_rec.job.gran);
+  assign end_bucket = bucket_of(end_payload + BKT_LEN_W'(3), lz4c_pack_end_rec.job.gran);
   assign end_bound   = FREE_W'(OUT_OFFSET) + FREE_W'(ctl_all_seal_slot == OUT_OFFSET[0]) +
-                       phase_cycles(end_bucket) - FREE_W'(1);
+                       phase_cycles(
+      end_bucket
+  ) - FREE_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,7 +274,7 @@ module ade_pack_sched
 
       if (start_good) begin
         input_left_q <= (beats_of(lz4c_pack_start_job.len) > REC_LEN_W'(1)) ?
-                        beats_of(lz4c_pack_start_job.len) - REC_LEN_W'(2) : '0;
+            beats_of(lz4c_pack_start_job.len) - REC_LEN_W'(2) : '0;
       end else if (lz4c_pack_start_valid) begin
         input_left_q <= '0;
       end else if (input_left_q != '0) begin
@@ -308,29 +312,29 @@ module ade_pack_sched
     NEXT_LEN  = 2'd2
   } next_e;
 
-  logic                   active_q;
-  next_e                  next_q;
-  logic [CTX_W-1:0]       cur_ctx_q;
-  logic [SALT_W-1:0]      cur_iv_q;
-  logic [SEQ_W-1:0]       cur_seq_q;
-  logic [REC_LEN_W-1:0]   cur_len_q;
-  logic                   cur_compressed_q;
-  logic [BKT_LEN_W-1:0]   cur_bucket_q;
-  logic                   cur_hist_buf_q;
-  logic                   cur_stage_buf_q;
-  logic                   cur_killed_q;
-  logic [REC_ID_W-1:0]    cur_rec_q;
-  logic [WORD_W-1:0]      body_word_q;
-  logic [WORD_W-1:0]      body_last_q;
-  logic [REC_LEN_W+1:0]   body_left_q;
-  logic [BKT_BLK_W:0]     hashed_left_q;
+  logic                    active_q;
+  next_e                   next_q;
+  logic  [      CTX_W-1:0] cur_ctx_q;
+  logic  [     SALT_W-1:0] cur_iv_q;
+  logic  [      SEQ_W-1:0] cur_seq_q;
+  logic  [  REC_LEN_W-1:0] cur_len_q;
+  logic                    cur_compressed_q;
+  logic  [  BKT_LEN_W-1:0] cur_bucket_q;
+  logic                    cur_hist_buf_q;
+  logic                    cur_stage_buf_q;
+  logic                    cur_killed_q;
+  logic  [   REC_ID_W-1:0] cur_rec_q;
+  logic  [     WORD_W-1:0] body_word_q;
+  logic  [     WORD_W-1:0] body_last_q;
+  logic  [  REC_LEN_W+1:0] body_left_q;
+  logic  [    BKT_BLK_W:0] hashed_left_q;
 
   // ==========================================================================
   // Reservations
   // ==========================================================================
 
-  logic [OUT_COUNT_W+1:0] resv_q;
-  logic                   reserve;
+  logic  [OUT_COUNT_W+1:0] resv_q;
+  logic                    reserve;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,50 +352,52 @@ module ade_pack_sched
   // Decisions are made in seal slots for the request REQ_LAT cycles later,
   // which is a seal slot too.
 
-  rec_t                 head;
-  logic                 head_ready;
-  logic                 head_error;
-  logic                 head_due;
-  logic                 cur_killed;
-  logic                 room;
-  logic                 decide;
-  logic [BKT_LEN_W-1:0] head_payload;
-  logic [BKT_LEN_W-1:0] head_body_len;
-  logic [BKT_LEN_W-1:0] head_bucket;
-  logic [HPOW_W-1:0]    hpow_now;
-  logic [4:0]           body_bytes;
-  logic [23:0]          cipher_bits;
+  rec_t                  head;
+  logic                  head_ready;
+  logic                  head_error;
+  logic                  head_due;
+  logic                  cur_killed;
+  logic                  room;
+  logic                  decide;
+  logic  [BKT_LEN_W-1:0] head_payload;
+  logic  [BKT_LEN_W-1:0] head_body_len;
+  logic  [BKT_LEN_W-1:0] head_bucket;
+  logic  [   HPOW_W-1:0] hpow_now;
+  logic  [          4:0] body_bytes;
+  logic  [         23:0] cipher_bits;
 
-  logic                 item_en;
-  item_t                item_d;
-  logic                 start_phase;
-  logic                 end_phase;
-  logic                 mark_head;
+  logic                  item_en;
+  item_t                 item_d;
+  logic                  start_phase;
+  logic                  end_phase;
+  logic                  mark_head;
 
-  assign head          = tbl_q[head_ptr_q];
-  assign head_ready    = tbl_valid_q[head_ptr_q] && head.ended;
-  assign head_error    = (head.job.err != ERR_OK) || head.killed || zero_match(zeroize_valid, zeroize_ctx, head.job.ctx);
-  assign head_due      = head_ready && !head_error && (wait_q[head_ptr_q] == '0);
-  assign cur_killed    = cur_killed_q || zero_match(zeroize_valid, zeroize_ctx, cur_ctx_q);
+  assign head = tbl_q[head_ptr_q];
+  assign head_ready = tbl_valid_q[head_ptr_q] && head.ended;
+  assign head_error = (head.job.err != ERR_OK) || head.killed || zero_match(
+      zeroize_valid, zeroize_ctx, head.job.ctx
+  );
+  assign head_due = head_ready && !head_error && (wait_q[head_ptr_q] == '0);
+  assign cur_killed = cur_killed_q || zero_match(zeroize_valid, zeroize_ctx, cur_ctx_q);
   assign room          = (OUT_COUNT_W + 2)'(out_count) + (OUT_COUNT_W + 2)'(resv_q) +
                          (OUT_COUNT_W + 2)'(1) <= (OUT_COUNT_W + 2)'(OUT_DEPTH);
-  assign decide        = ctl_all_seal_slot;
+  assign decide = ctl_all_seal_slot;
 
-  assign head_payload  = head.compressed ? BKT_LEN_W'(head.lz4_len) : BKT_LEN_W'(head.job.len);
+  assign head_payload = head.compressed ? BKT_LEN_W'(head.lz4_len) : BKT_LEN_W'(head.job.len);
   assign head_body_len = head_payload + BKT_LEN_W'(3);
-  assign head_bucket   = bucket_of(head_body_len, head.job.gran);
+  assign head_bucket = bucket_of(head_body_len, head.job.gran);
 
   assign hpow_now      = (hashed_left_q >= (BKT_BLK_W + 1)'(GHASH_LANES)) ? HPOW_W'(GHASH_LANES) :
                                                                           HPOW_W'(hashed_left_q);
-  assign cipher_bits   = 24'(cur_bucket_q) << 3;
+  assign cipher_bits = 24'(cur_bucket_q) << 3;
   assign body_bytes    = body_left_q[REC_LEN_W+1] ? 5'd0 :
                          (body_left_q >= (REC_LEN_W + 2)'(16)) ? 5'd16 : 5'(body_left_q);
 
   always_comb begin
-    item_en     = 1'b0;
-    start_phase = 1'b0;
-    end_phase   = 1'b0;
-    mark_head   = 1'b0;
+    item_en           = 1'b0;
+    start_phase       = 1'b0;
+    end_phase         = 1'b0;
+    mark_head         = 1'b0;
 
     item_d            = '0;
     item_d.kind       = ITEM_MARK;
@@ -412,7 +418,7 @@ module ade_pack_sched
       end else begin
         case (next_q)
           NEXT_HDR: begin
-            item_en     = room;
+            item_en = room;
             item_d.kind = ITEM_HDR;
             item_d.data = {cur_seq_q, 32'h0, 16'(cur_bucket_q >> 6), 8'(cur_ctx_q), RECORD_VERSION};
           end
@@ -424,10 +430,12 @@ module ade_pack_sched
             item_d.src_stage = (body_bytes != 5'd0) && cur_compressed_q;
           end
           default: begin
-            item_en     = room;
-            end_phase   = room;
+            item_en = room;
+            end_phase = room;
             item_d.kind = ITEM_LEN;
-            item_d.data = {cipher_bits[7:0], cipher_bits[15:8], cipher_bits[23:16], 40'h0, 8'h80, 56'h0};
+            item_d.data = {
+              cipher_bits[7:0], cipher_bits[15:8], cipher_bits[23:16], 40'h0, 8'h80, 56'h0
+            };
           end
         endcase
       end

@@ -6,17 +6,17 @@ module ade_pack_seqbuf
   import ade_pkg::*;
   import ade_pack_pkg::*;
 (
-  input  logic     clk,
-  input  logic     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic     lz4c_pack_seq_valid,
-  output logic     pack_lz4c_seq_ready,
-  input  lz4_seq_t lz4c_pack_seq,
+    input  logic     lz4c_pack_seq_valid,
+    output logic     pack_lz4c_seq_ready,
+    input  lz4_seq_t lz4c_pack_seq,
 
-  // Oldest two sequences, decoded
-  output logic     [1:0] win_valid,
-  output seq_dec_t       win_seq   [2],
-  input  logic     [1:0] win_take
+    // Oldest two sequences, decoded
+    output logic     [1:0] win_valid,
+    output seq_dec_t       win_seq  [2],
+    input  logic     [1:0] win_take
 );
 
   // ==========================================================================
@@ -28,16 +28,16 @@ module ade_pack_seqbuf
 
   localparam int BANK_COUNT_W = $clog2(SEQ_BANK_DEPTH + 1);
 
-  logic                    wr_sel_q;
-  logic                    rd_sel_q;
-  logic     [1:0]          bank_in_valid;
-  logic     [1:0]          bank_in_ready;
-  logic     [1:0]          bank_out_valid;
-  logic     [1:0]          bank_out_ready;
-  lz4_seq_t                bank_out_data  [2];
+  logic                        wr_sel_q;
+  logic                        rd_sel_q;
+  logic     [             1:0] bank_in_valid;
+  logic     [             1:0] bank_in_ready;
+  logic     [             1:0] bank_out_valid;
+  logic     [             1:0] bank_out_ready;
+  lz4_seq_t                    bank_out_data  [2];
   // The banks refuse when full, so their counts are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [BANK_COUNT_W-1:0] bank_count     [2];
+  logic     [BANK_COUNT_W-1:0] bank_count     [2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pack_lz4c_seq_ready = bank_in_ready[wr_sel_q];
@@ -57,18 +57,18 @@ module ade_pack_seqbuf
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     ade_fifo #(
-      .WIDTH($bits(lz4_seq_t)),
-      .DEPTH(SEQ_BANK_DEPTH)
+        .WIDTH($bits(lz4_seq_t)),
+        .DEPTH(SEQ_BANK_DEPTH)
     ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bank_in_valid[bank]),
-      .in_ready (bank_in_ready[bank]),
-      .in_data  (lz4c_pack_seq),
-      .out_valid(bank_out_valid[bank]),
-      .out_ready(bank_out_ready[bank]),
-      .out_data (bank_out_data[bank]),
-      .count    (bank_count[bank])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (bank_in_valid[bank]),
+        .in_ready (bank_in_ready[bank]),
+        .in_data  (lz4c_pack_seq),
+        .out_valid(bank_out_valid[bank]),
+        .out_ready(bank_out_ready[bank]),
+        .out_data (bank_out_data[bank]),
+        .count    (bank_count[bank])
     );
   end
 
@@ -77,23 +77,23 @@ module ade_pack_seqbuf
   // ==========================================================================
 
   logic     [1:0] win_valid_q;
-  seq_dec_t       win_seq_q      [2];
-  logic           head_valid     [2];
-  seq_dec_t       head_dec       [2];
-  logic           keep_valid     [2];
-  seq_dec_t       keep_seq       [2];
+  seq_dec_t       win_seq_q   [2];
+  logic           head_valid  [2];
+  seq_dec_t       head_dec    [2];
+  logic           keep_valid  [2];
+  seq_dec_t       keep_seq    [2];
   logic     [1:0] win_valid_d;
-  seq_dec_t       win_seq_d      [2];
-  logic           head_take      [2];
+  seq_dec_t       win_seq_d   [2];
+  logic           head_take   [2];
 
   assign win_valid = win_valid_q;
-  assign win_seq   = win_seq_q;
+  assign win_seq = win_seq_q;
 
   // Bank heads in age order
   assign head_valid[0] = bank_out_valid[rd_sel_q];
   assign head_valid[1] = bank_out_valid[rd_sel_q] && bank_out_valid[!rd_sel_q];
-  assign head_dec[0]   = seq_decode(bank_out_data[rd_sel_q]);
-  assign head_dec[1]   = seq_decode(bank_out_data[!rd_sel_q]);
+  assign head_dec[0] = seq_decode(bank_out_data[rd_sel_q]);
+  assign head_dec[1] = seq_decode(bank_out_data[!rd_sel_q]);
 
   // Entries left after the former takes its share
   always_comb begin
