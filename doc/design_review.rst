@@ -111,7 +111,8 @@ that none exists yet. The findings are listed in the following table.
        bytes per cycle.
      - The target stands for random data at granules 64 to 1,024 and text at
        every granule. Drain plus output offset stays within about 130 cycles.
-     - ``perf_seal`` (make test)
+     - ``perf_seal`` (make test). Random data at granule 4,096 is measured by
+       ``perf_seal_random_g4096`` and misses the target (known issues).
    * - DR-13
      - medium
      - Inner L = 7 with a literal-length chain of 255 bytes summing to 2,055

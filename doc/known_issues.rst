@@ -5,17 +5,41 @@ Known Issues
 1 Failing Tests
 ===============
 
-No test of ``make test`` fails on the current design. A failing test is listed
-here in a two-column table of test name and reason, and the test runner
-reports each listed test as an expected failure.
+The tests of ``make test`` that fail on the current design are listed in the
+following table. The test runner reports each of them as an expected failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - perf_seal_random_g4096
+     - Measures the seal throughput target on random 16 KiB records at a
+       granule of 4,096 bytes and misses it (section 2).
 
 2 Missed Targets
 ================
 
-No target of the requirements has been measured as missed. Random data at a
-granule of 4,096 bytes pads a 16 KiB record to 20,480 bytes, so seal_out
-bounds it at 6.39 plaintext bytes per cycle. The target does not cover that
-case, and the figure is reported in the README.
+The targets of the requirements that are measured as missed are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 10 46
+
+   * - Target
+     - Measured
+     - Required
+     - Reason
+   * - Seal throughput, 16 KiB random records, granule 4,096 (``make test``,
+       ``perf_seal_random_g4096``)
+     - 6.39 B/cycle
+     - 7.5 B/cycle
+     - Random data is sent raw and pads a 16,384-byte record to a 20,480-byte
+       bucket, 25 % longer than the plaintext. seal_out carries 8 bytes per
+       cycle, so the output port bounds the rate at about 6.4 plaintext bytes
+       per cycle. Meeting the target would need a wider seal output.
 
 3 Weaknesses and Open Points
 ============================

@@ -52,13 +52,18 @@ ade::Job seal_job(int ctx, size_t length, int granule) {
   return job;
 }
 
-}  // namespace
-
 // ============================================================================
 // Seal throughput with the open stream running
 // ============================================================================
 
-TB_TEST(perf_seal) {
+struct SealRun {
+  const char* name;
+  int kind;  // 0 text, 1 random
+  int granule;
+};
+
+// Nine 16 KiB seals per run on one context while 8 KiB records open on another
+void seal_rate_runs(Env& env, const SealRun* runs, size_t count) {
   env.in_valid_probability = 1.0;
   env.out_ready_probability = 1.0;
   env.job_gap_max = 0;
@@ -70,16 +75,9 @@ TB_TEST(perf_seal) {
   shadow.key_load(open_key);
   if (!env.run_until_idle()) return;
 
-  struct Run {
-    const char* name;
-    int kind;  // 0 text, 1 random
-    int granule;
-  };
-  const Run runs[] = {{"seal text g64", 0, 0},      {"seal text g256", 0, 1},   {"seal text g1024", 0, 2},
-                      {"seal text g4096", 0, 3},    {"seal random g64", 1, 0},  {"seal random g256", 1, 1},
-                      {"seal random g1024", 1, 2}};
   const int records = 9;
-  for (const Run& run : runs) {
+  for (size_t r = 0; r < count; ++r) {
+    const SealRun& run = runs[r];
     std::vector<int> ids;
     for (int i = 0; i < records; ++i) {
       ids.push_back(env.seal(30, make_data(env.rng(), run.kind, 16384), run.granule));
@@ -91,6 +89,22 @@ TB_TEST(perf_seal) {
     std::printf("seal: %-20s end to end %.3f bytes per cycle\n", run.name, rate(env, ids, records * 16384));
     report(env, run.name, sustained(env, ids, 16384), kSealTarget, true);
   }
+}
+
+}  // namespace
+
+TB_TEST(perf_seal) {
+  const SealRun runs[] = {{"seal text g64", 0, 0},      {"seal text g256", 0, 1},   {"seal text g1024", 0, 2},
+                          {"seal text g4096", 0, 3},    {"seal random g64", 1, 0},  {"seal random g256", 1, 1},
+                          {"seal random g1024", 1, 2}};
+  seal_rate_runs(env, runs, sizeof(runs) / sizeof(runs[0]));
+}
+
+// Random data pads 16,384 bytes to a 20,480-byte bucket, so seal_out bounds
+// the rate near 6.4 bytes per cycle, below the target.
+TB_TEST(perf_seal_random_g4096) {
+  const SealRun runs[] = {{"seal random g4096", 1, 3}};
+  seal_rate_runs(env, runs, 1);
 }
 
 // ============================================================================
