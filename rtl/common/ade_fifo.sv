@@ -76,15 +76,27 @@ module ade_fifo #(
     // Flop storage
     // ========================================================================
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] mem_q    [    DEPTH];
+    logic [WIDTH-1:0] read_view[2**ADDR_W];
 
     assign wr_ptr_en = push;
     assign rd_ptr_en = pop;
     assign out_valid = (count_q != '0);
-    assign out_data  = mem_q[rd_ptr_q];
+    assign out_data  = read_view[rd_ptr_q];
 
     always_ff @(posedge clk) begin
       if (push) mem_q[wr_ptr_q] <= in_data;
+    end
+
+    // Spare indices of a depth that is not a power of two read zero, which
+    // keeps x out of the read mux. The pointers wrap at DEPTH - 1 and never
+    // reach them.
+    for (genvar entry = 0; entry < 2 ** ADDR_W; entry++) begin : g_read_view
+      if (entry < DEPTH) begin : g_entry
+        assign read_view[entry] = mem_q[entry];
+      end else begin : g_spare
+        assign read_view[entry] = '0;
+      end
     end
 
   end else begin : g_ram
