@@ -159,12 +159,7 @@ module ade_pack_form
   logic [     5:0] edge_next_tail;
   logic [     5:0] next_lit_shift;
   logic [TAIL_W:0] tail_done_base;
-  logic [     7:0] lit_byte       [16];
   logic [     7:0] chunk_byte     [16];
-
-  for (genvar i = 0; i < 16; i++) begin : g_lit_byte
-    assign lit_byte[i] = lz4c_pack_lit_data[8*i+:8];
-  end
 
   assign edge_ext       = size_tok;
   assign edge_lit       = edge_ext + size_ext;
@@ -175,6 +170,9 @@ module ade_pack_form
   assign next_lit_shift = edge_next_lit - size_lit;
   assign tail_done_base = (TAIL_W + 1)'(head.tail_len) - (TAIL_W + 1)'(cur_tail);
 
+  // Literal bytes are picked by a shift of the literal word, not by an index
+  // of a byte array. Synthesis cuts such an index read to the bytes that
+  // edge_lit lets it reach and leaves x above them in the read design.
   always_comb begin
     for (int k = 0; k < 16; k++) begin
       logic [     5:0] pos;
@@ -188,7 +186,7 @@ module ade_pack_form
       end else if (pos < edge_lit) begin
         chunk_byte[k] = (ext_done && (pos - edge_ext == size_ext - 6'd1)) ? head.lit_rem : 8'hFF;
       end else if (pos < edge_tail) begin
-        chunk_byte[k] = lit_byte[4'(pos-edge_lit)];
+        chunk_byte[k] = 8'(lz4c_pack_lit_data >> {4'(pos - edge_lit), 3'd0});
       end else if (pos < edge_next_tok) begin
         if (tail_index == '0) begin
           chunk_byte[k] = head.offset[7:0];
@@ -202,7 +200,7 @@ module ade_pack_form
       end else if (pos < edge_next_lit) begin
         chunk_byte[k] = next.token;
       end else if (pos < edge_next_tail) begin
-        chunk_byte[k] = lit_byte[4'(pos-next_lit_shift)];
+        chunk_byte[k] = 8'(lz4c_pack_lit_data >> {4'(pos - next_lit_shift), 3'd0});
       end else if (next_index == 6'd0) begin
         chunk_byte[k] = next.offset[7:0];
       end else if (next_index == 6'd1) begin

@@ -468,6 +468,8 @@ module ade_pack_sched
   assign free_hist_buf  = end_phase ? cur_hist_buf_q : head.hist_buf;
   assign free_stage_buf = end_phase ? cur_stage_buf_q : head.stage_buf;
 
+  // Both steps of next_q share one branch. As two branches they leave the
+  // step that is taken by neither as an x arm of the read design.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -478,10 +480,9 @@ module ade_pack_sched
         next_q   <= NEXT_HDR;
       end else if (end_phase) begin
         active_q <= 1'b0;
-      end else if (item_en && (next_q == NEXT_HDR)) begin
-        next_q <= NEXT_BODY;
-      end else if (item_en && (next_q == NEXT_BODY) && (body_word_q == body_last_q)) begin
-        next_q <= NEXT_LEN;
+      end else if (item_en && ((next_q == NEXT_HDR) ||
+                               ((next_q == NEXT_BODY) && (body_word_q == body_last_q)))) begin
+        next_q <= (next_q == NEXT_HDR) ? NEXT_BODY : NEXT_LEN;
       end
     end
   end
