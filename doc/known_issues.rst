@@ -80,7 +80,3 @@ the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
-   * - Non-power-of-two FIFO depth
-     - Synthesis warns that a read of a flop FIFO with a depth that is not a
-       power of two can pass the end of its array. The pointer never reaches
-       it.

@@ -120,41 +120,54 @@ ports.
 =========================================
 
 The reference of the equivalence check is the RTL as written, and synthesis
-lists every x that it contains. Such an x is either the default arm that the
-RTL reader gives an if chain or case statement whose branches do not cover
-every input, or the read of a flop FIFO past its last entry when its depth is
-not a power of two. When the list names an x, ``tools/pnr.sh`` runs the check
-with x as a don't-care, which means that wherever the RTL yields x, the
-netlist may hold any value there and still pass. This is the meaning that
-synthesis gives x. It hides a difference only if such an x can reach a
-register or an output in operation, and then the RTL simulation would carry
-the x there as well.
+lists every x that it contains. Such an x is the default arm that the RTL
+reader gives an if chain or case statement whose branches do not cover every
+input. When the list names an x, ``tools/pnr.sh`` runs the check with x as a
+don't-care, which means that wherever the RTL yields x, the netlist may hold
+any value there and still pass. This is the meaning that synthesis gives x.
+It hides a difference only if such an x can reach a register or an output in
+operation, and then the RTL simulation would carry the x there as well.
 
 Without the option the check requires the netlist to match for every value
-that each x could take, which is stronger. The reference of every unit names
-an x, and each was also checked in that stronger form on the same routed
-netlist. The results are listed in the following table.
+that each x could take, which is stronger. ``tools/pnr.sh`` runs this free
+form whenever the list names no x, which is the case for ``ade_pack``. The
+reference of every other unit names an x, and each was also checked in the
+free form on the same routed netlist. The results are listed in the
+following table.
 
-=========  ========================================  ==========  =========
-Unit       Origin of the x                           Don't-care  Free x
-=========  ========================================  ==========  =========
-ade_ctl    Default arms                              pass        pass
-ade_obuf   Default arms                              pass        pass
-ade_ghash  Default arms                              pass        pass
-ade_pack   Default arms, read past a 48-entry FIFO   pass        no answer
-ade_lz4d   Default arms                              pass        pass
-ade_lz4c   Default arms                              pass        pass
-ade_aes    Default arms                              pass        pass
-=========  ========================================  ==========  =========
+=========  ===============  ==========  =========
+Unit       Origin of the x  Don't-care  Free x
+=========  ===============  ==========  =========
+ade_ctl    Default arms     pass        pass
+ade_obuf   Default arms     pass        pass
+ade_ghash  Default arms     pass        pass
+ade_pack   None             not run     pass
+ade_lz4d   Default arms     pass        pass
+ade_lz4c   Default arms     pass        pass
+ade_aes    Default arms     pass        pass
+=========  ===============  ==========  =========
 
 In ``ade_lz4d`` every default arm sits behind a multiplexer whose select
-implies one of its branches, and the 48-entry FIFO of ``ade_pack`` wraps its
-pointers at the last entry, so none of these values is reached. The free
-form of ``ade_pack`` ended after 17 minutes with neither a proof nor a run in
-which the two designs part (exit 2), and a second run from reset
-(``rst_n`` low for 2 cycles) ended the same way after 25 minutes. Without the
-don't-care the check has to show that the FIFO pointers stay below 48, which
-they do from reset.
+implies one of its branches, so none of these values is reached.
+
+The reference of ``ade_pack`` is free of x for three reasons. A flop FIFO
+(``rtl/common/ade_fifo.sv``) whose depth is not a power of two reads zero at
+the indices past its last entry, so the two 48-entry FIFOs of the sequence
+buffer no longer read past their array. The literal bytes of
+``ade_pack_form`` are selected by a shift, because synthesis cut the index
+read that stood there to the bytes it could reach and left x above them. The
+two steps of the output phase state in ``ade_pack_sched`` share one branch,
+which leaves no arm without a value. The shift and the joined branch give the
+same values as before in every state, and the FIFO differs only at indices
+that its pointers never reach.
+
+The free form of ``ade_pack`` then passed in 41 seconds (``make pnr
+UNIT=ade_pack``). Before these changes it had ended after 17 minutes
+with neither a proof nor a run in which the two designs part (exit 2), and a
+second run from reset (``rst_n`` low for 2 cycles) ended the same way after
+25 minutes. The passing run laid the unit out anew (62,308 cells, worst setup
+slack 105.5 ps at the slow corner), and section 3 still gives the figures of
+the earlier layout.
 
 An earlier failure of ``ade_lz4d`` at output ``lz4d_ctl_cpl[17]`` came from a
 revision of ``rtl/lz4d/ade_lz4d.sv`` before its release-error hold, and was
