@@ -172,7 +172,8 @@ module ade_pack_form
 
   // Literal bytes are picked by a shift of the literal word, not by an index
   // of a byte array. Synthesis cuts such an index read to the bytes that
-  // edge_lit lets it reach and leaves x above them in the read design.
+  // edge_lit lets it reach and reads x above them, which the equivalence check
+  // can only treat as a don't-care.
   always_comb begin
     for (int k = 0; k < 16; k++) begin
       logic [     5:0] pos;

@@ -468,8 +468,9 @@ module ade_pack_sched
   assign free_hist_buf  = end_phase ? cur_hist_buf_q : head.hist_buf;
   assign free_stage_buf = end_phase ? cur_stage_buf_q : head.stage_buf;
 
-  // Both steps of next_q share one branch. As two branches they leave the
-  // step that is taken by neither as an x arm of the read design.
+  // Both steps of next_q share one branch. As two branches they leave synthesis
+  // an x arm for the cycles that take neither, which the equivalence check
+  // can only treat as a don't-care.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
