@@ -161,7 +161,7 @@ which leaves no arm without a value. The shift and the joined branch give the
 same values as before in every state, and the FIFO differs only at indices
 that its pointers never reach.
 
-The free form of ``ade_pack`` then passed in 41 seconds (``make pnr
+The free form of ``ade_pack`` then passed in 50 seconds (``make pnr
 UNIT=ade_pack``). Before these changes it had ended after 17 minutes
 with neither a proof nor a run in which the two designs part (exit 2), and a
 second run from reset (``rst_n`` low for 2 cycles) ended the same way after
