@@ -20,7 +20,9 @@ CXX          ?= g++
 # Sources
 # ============================================================================
 
-RTL_FILES   := -F $(REPO_DIR)/rtl/ade_sim.f -F $(REPO_DIR)/rtl/build_$(BUILD).f
+# The key probe reads the design's storage by name, so a netlist build drops it
+PROBE_FILES := $(DV_DIR)/tb/ade_key_probe.sv
+RTL_FILES   := -F $(REPO_DIR)/rtl/ade_sim.f -F $(REPO_DIR)/rtl/build_$(BUILD).f $(PROBE_FILES)
 BUILD_DEFS  := $(shell sed -n 's/^+define+\(ADE_[A-Z_]*\)=\([0-9]*\).*/-D\1=\2/p' \
                  $(REPO_DIR)/rtl/build_$(BUILD).f)
 
@@ -37,7 +39,8 @@ TB_SRCS     := $(DV_DIR)/tb/tb_main.cpp \
                $(DV_DIR)/tb/tb_tests_perf.cpp \
                $(DV_DIR)/tb/tb_tests_param.cpp \
                $(DV_DIR)/tb/tb_tests_edge.cpp \
-               $(DV_DIR)/tb/tb_tests_sys.cpp
+               $(DV_DIR)/tb/tb_tests_sys.cpp \
+               $(DV_DIR)/tb/tb_probe.cpp
 INCLUDES    := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(DV_DIR)/tests/cases
 
 CXXFLAGS_TB := -O2 -std=c++17 $(INCLUDES) $(BUILD_DEFS)

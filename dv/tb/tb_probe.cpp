@@ -1,0 +1,40 @@
+// ============================================================================
+// tb_probe.cpp : DPI side of the key storage probe
+// ============================================================================
+
+#include "tb_probe.h"
+
+#include "svdpi.h"
+#include "tb_env.h"
+
+namespace tb {
+
+namespace {
+
+KeyProbe* active_probe = nullptr;
+
+}  // namespace
+
+KeyProbe::KeyProbe(Env& env) : env_(env) { active_probe = this; }
+
+KeyProbe::~KeyProbe() {
+  if (active_probe == this) active_probe = nullptr;
+}
+
+// Called at the falling edge, before the cycle counter moves on
+void KeyProbe::record(int storage, int unit, int entry, const uint32_t* value) {
+  ProbeValue& word = frames[env_.cycle() + 1].words[ProbeKey(storage, unit, entry)];
+  for (size_t i = 0; i < word.size(); ++i) word[i] = value[i];
+}
+
+}  // namespace tb
+
+// ============================================================================
+// DPI imports of ade_key_probe
+// ============================================================================
+
+extern "C" int ade_probe_mode() { return tb::active_probe ? tb::active_probe->mode() : 0; }
+
+extern "C" void ade_probe_word(int storage, int unit_index, int entry, const svBitVecVal* value) {
+  if (tb::active_probe) tb::active_probe->record(storage, unit_index, entry, value);
+}
