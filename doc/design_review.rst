@@ -70,7 +70,11 @@ that none exists yet. The findings are listed in the following table.
      - All such registers are reset to zero and cleared at job end, on
        zeroize and on abort, within ZEROIZE_CYCLES. Empty slots load zero into
        the round-key read registers.
-     - ``zeroize_stages``, ``zeroize_key_setup``, ``keys_unreadable`` (make test); clear-on-zeroize assertions in ade_aes_chk and ade_ghash_chk. Key registers inside the block are not read by a test.
+     - ``zeroize_stages``, ``zeroize_key_setup``, ``keys_unreadable`` and
+       ``zeroize_readback`` (make test); clear-on-zeroize assertions in
+       ade_aes_chk and ade_ghash_chk. ``zeroize_readback`` zeroizes under
+       traffic, in key setup and while idle, and reads every key register and
+       cache through the testbench at acceptance + ZEROIZE_CYCLES.
    * - DR-07
      - high
      - Sixteen-byte matches ending at a window boundary needed two reads per

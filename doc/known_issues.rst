@@ -58,12 +58,21 @@ the design, and are not fixed. Each has its reason.
      - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
        build (the context table is in reset flops), both above the size that
        is laid out whole.
-   * - Zeroize seen from the ports only
-     - The top-level tests check zeroize through the ports. The clearing of
-       key registers inside the block within ZEROIZE_CYCLES is asserted in the
-       AES and GHASH checkers on their RAM write ports, and no test reads
-       those registers. A zeroize in the exact cycle of a dispatch is not
-       timed from the ports.
+   * - Zeroize read-back in part
+     - ``zeroize_readback`` reads the key storage of the block through the
+       simulation models in every cycle from the ZEROIZE write to
+       acceptance + ZEROIZE_CYCLES. It covers the held key and salt of the
+       key port, the 15 round-key caches with their read registers and macro
+       output latches, both power caches and their latches, the GHASH
+       operand register, the key expansion, hash-subkey and power setup
+       registers, the context salt and state, and the tag masks and
+       accumulators of the lane sets. The salt and IV copies of jobs in the
+       packer and the open buffer, the GHASH multiplier stages and the round
+       states of killed blocks are not read, because the probe covers the
+       key and hash-key storage and the context table only. It does not
+       run on the gate-level netlist, because it reads storage by its RTL
+       name. A zeroize in the exact cycle of a dispatch is not timed from the
+       ports.
    * - Swept buffer not read back
      - No top-level test reads the open buffer after a zero sweep, because no
        port shows it. The open buffer checker asserts that the sweep ends
