@@ -58,8 +58,8 @@ module ade_key_probe
   bit read_pipe_q;
 
   always @(posedge clk) begin
-    int mode;
-    mode = ade_probe_mode();
+    bit [1:0] mode;
+    mode = 2'(ade_probe_mode());
     read_storage_q <= mode[0];
     read_pipe_q    <= mode[1];
   end
