@@ -507,7 +507,7 @@ void check_zeroize(Env& env, KeyProbe& probe, Slots& slots, int ctx, const std::
   std::string names;
   for (const std::string& name : registers) names += (names.empty() ? "" : ", ") + name;
   std::printf("zeroize readback: %s, context %d accepted at %llu, slot %s before, reads zero from +%lld\n", what, ctx,
-              static_cast<unsigned long long>(accept), held.empty() ? "empty" : "loaded",
+              static_cast<unsigned long long>(accept), held.empty() ? "read zero" : "held material",
               cleared ? static_cast<long long>(cleared - accept) : -1LL);
   std::printf("zeroize readback: %s, registers seen holding its material before: %s\n", what,
               names.empty() ? "none" : names.c_str());
