@@ -73,6 +73,13 @@ the design, and are not fixed. Each has its reason.
        run on the gate-level netlist, because it reads storage by its RTL
        name. A zeroize in the exact cycle of a dispatch is not timed from the
        ports.
+   * - Latch flush not asserted
+     - The AES and GHASH checkers assert the zero write into a zeroized
+       cache entry, but not the flush read that clears the macro output
+       latches after it. With the flush read taken out of a copy of
+       ade_aes_rkey or ade_ghash, only ``zeroize_readback`` failed, and
+       ``zeroize_stages``, ``zeroize_key_setup`` and ``zeroize_in_flight``
+       passed.
    * - Swept buffer not read back
      - No top-level test reads the open buffer after a zero sweep, because no
        port shows it. The open buffer checker asserts that the sweep ends
