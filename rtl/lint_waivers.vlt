@@ -14,5 +14,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'*"
 // need not read each one.
 lint_off -rule UNUSEDPARAM -file "*ade_pkg.sv"
 
-// The skid buffer has no count, so its checker binding ties count to zero.
+// The skid buffer has no count or pointers, so its checker binding ties them
+// to zero.
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'count'*"
+lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'wr_ptr_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'rd_ptr_q'*"

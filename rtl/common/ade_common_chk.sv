@@ -6,6 +6,7 @@ module ade_common_chk #(
     parameter int WIDTH       = 8,
     parameter int DEPTH       = 4,
     parameter int COUNT_W     = $clog2(DEPTH + 1),
+    parameter int PTR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter bit CHECK_COUNT = 1'b1
 ) (
     input logic               clk,
@@ -16,7 +17,9 @@ module ade_common_chk #(
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic [  PTR_W-1:0] wr_ptr_q,
+    input logic [  PTR_W-1:0] rd_ptr_q
 );
 
   // ==========================================================================
@@ -60,6 +63,14 @@ module ade_common_chk #(
     a_no_pop_empty :
     assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
 
+    // The read of a depth that is not a power of two has spare indices that
+    // return zero, so a pointer that reached one would lose data silently.
+    a_wr_ptr_range :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wr_ptr_q) < DEPTH);
+
+    a_rd_ptr_range :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rd_ptr_q) < DEPTH);
+
     a_count_step :
     assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
         count
@@ -92,5 +103,7 @@ bind ade_skid ade_common_chk #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
-    .count    (1'b0)
+    .count    (1'b0),
+    .wr_ptr_q (1'b0),
+    .rd_ptr_q (1'b0)
 );
