@@ -54,6 +54,13 @@ results=$out/flow/results/asap7/$unit/base
 reports=$out/flow/reports/asap7/$unit/base
 cp "$reports/pnr_results.txt" "$out/results.txt"
 
+# Hold buffers of every repair pass, from RSZ-0032 in the stage logs. A run
+# without that message writes no figure, and the verdict fails on it.
+cat "$out"/flow/logs/asap7/"$unit"/base/[0-9]*.log |
+  awk '/RSZ-0032\] Inserted [0-9]+ hold buffers/ { total += $4; found = 1 }
+       END { if (found) print "hold_buffers", total }' \
+  >> "$out/results.txt"
+
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist
 # ----------------------------------------------------------------------------
@@ -99,21 +106,38 @@ echo "equivalence_exit $equiv_status" >> "$out/results.txt"
 # Verdict
 # ----------------------------------------------------------------------------
 
-awk -v unit="$unit" '
+# Every corner needs its setup, hold, recovery and removal figure, and a
+# missing one fails like a negative one.
+awk -v unit="$unit" -v corners="WC BC" '
   { value[$1] = $2 }
   END {
     fail = 0
     if (value["unrouted_nets"] != 0) fail = 1
     if (value["drc_violations"] != 0) fail = 1
     if (value["equivalence_exit"] != 0) fail = 1
-    for (key in value) {
-      if (key ~ /^(setup|hold)_wns_/ && value[key] < 0) fail = 1
+    count = split(corners, corner, " ")
+    for (i = 1; i <= count; i++) {
+      split("setup hold recovery removal", checks, " ")
+      for (j = 1; j <= 4; j++) {
+        key = checks[j] "_wns_" corner[i]
+        if (!(key in value)) {
+          figure[key] = "none"
+          fail = 1
+        } else {
+          figure[key] = sprintf("%.1f", value[key])
+          if (value[key] < 0) fail = 1
+        }
+      }
     }
-    printf "%-10s %7d %9.0f %7d %8d %4d %8.1f %8.1f %8.1f %8.1f %6s\n", unit,
+    if (!("hold_buffers" in value)) fail = 1
+    printf "%-10s %7d %9.0f %7d %8d %4d %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n", unit,
       value["cells"], value["cell_area_um2"], value["routed_nets"],
       value["unrouted_nets"], value["drc_violations"],
-      value["setup_wns_WC"], value["hold_wns_WC"],
-      value["setup_wns_BC"], value["hold_wns_BC"],
+      figure["setup_wns_WC"], figure["hold_wns_WC"],
+      figure["setup_wns_BC"], figure["hold_wns_BC"],
+      figure["recovery_wns_WC"], figure["removal_wns_WC"],
+      figure["recovery_wns_BC"], figure["removal_wns_BC"],
+      ("hold_buffers" in value) ? value["hold_buffers"] : "none",
       value["equivalence_exit"] == 0 ? "pass" : "fail"
     exit fail
   }' "$out/results.txt" > "$out.summary"
