@@ -162,7 +162,8 @@ formal:
 
 # Each unit is synthesized and laid out alone from the min build, PNR_JOBS at
 # a time, then the top netlist runs one test and a reset from X. The target
-# fails if any run fails or any figure of doc/physical.rst misses.
+# fails if any run fails, or any slack of either corner (setup, hold, reset
+# recovery and removal) is negative or missing.
 PNR_DIR   ?= $(BUILD_DIR)/pnr
 PNR_BUILD ?= min
 PNR_JOBS  ?= 3
@@ -175,8 +176,9 @@ pnr:
 	@status=0; \
 	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ \
 	  sh -c '$(call pnr_cmd,@,rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR))' || status=1; \
-	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %6s\n' unit cells \
-	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' equiv; \
+	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' unit cells \
+	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' \
+	  'WC recov' 'WC remov' 'BC recov' 'BC remov' 'hold buf' equiv; \
 	for unit in $(PNR_UNITS); do \
 	  cat $(PNR_DIR)/$$unit.summary 2>/dev/null || \
 	    { printf '%-10s no result\n' $$unit; status=1; }; \

@@ -51,7 +51,11 @@ export PLACE_DENSITY     = 0.60
 
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 25
-export POST_CTS_TCL       = $(abspath $(PNR_HOME)/hold.tcl)
+
+# Reset timing from the clock tree on
+export PRE_CTS_TCL          = $(abspath $(PNR_HOME)/reset.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_HOME)/reset.tcl)
+export PRE_FINAL_REPORT_TCL = $(abspath $(PNR_HOME)/reset.tcl)
 
 # ----------------------------------------------------------------------------
 # Reports

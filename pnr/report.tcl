@@ -81,6 +81,30 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Reset recovery and removal per corner
+# ----------------------------------------------------------------------------
+
+# The checks end at the asynchronous pins of the registers. A corner without
+# such a path writes no figure, so the verdict fails on it.
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    set path_ends {}
+    if {[llength $async_pins] > 0} {
+      set path_ends [find_timing_paths -to $async_pins -path_delay $min_max \
+                       -scenes $corner -group_path_count 1 -sort_by_slack]
+    }
+    if {[llength $path_ends] == 0} {
+      puts "report: no $check path at corner $corner"
+      continue
+    }
+    set slack [get_property [lindex $path_ends 0] slack]
+    lappend timing_lines [format "%-22s %.1f" ${check}_wns_$corner $slack]
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Results
 # ----------------------------------------------------------------------------
 
