@@ -12,18 +12,18 @@ build (``rtl/build_min.f``: 4 contexts, 1 KiB records, a 1,024-entry hash
 table), and the router takes that netlist through floorplan, placement, clock
 tree, global and detailed routing under the stock OpenROAD-flow-scripts. All
 units share one configuration (``pnr/config.mk``) and the constraints of
-``syn/ade_cte.sdc``, which define a single clock of 2,083 ps (480 MHz) with
-separate minimum and maximum delays on every port. The tools that run each
-step are listed in ``tools/README.rst``.
+``syn/ade_cte.sdc`` (section 2.1). The tools that run each step are listed in
+``tools/README.rst``.
 
 ``make pnr`` runs every unit, three at a time (``PNR_JOBS``), and then the
 gate-level checks of section 5. ``make pnr UNIT=ade_obuf`` runs one unit and
 skips them. The results go to ``build/pnr`` (``PNR_DIR``).
 
 A unit passes when every signal net is routed, the router leaves no design
-rule violation, no setup or hold slack is negative at either corner, and the
-equivalence check proves the routed netlist equal to the RTL. The target
-fails when any unit does not pass.
+rule violation, no setup, hold, reset recovery or reset removal slack is
+negative at either corner, and the equivalence check proves the routed
+netlist equal to the RTL. A slack that the results do not hold counts as a
+failure. The target fails when any unit does not pass.
 
 2 Settings
 ==========
@@ -42,13 +42,62 @@ MACRO_PLACE_HALO        2 2                               Halo in um around each
 CORE_UTILIZATION        40                                Percent, macros included
 PLACE_DENSITY           0.60                              Target density of global placement
 HOLD_SLACK_MARGIN       25                                ps of hold margin in every repair
-POST_CTS_TCL            pnr/hold.tcl                      Second hold repair with a larger buffer budget
+PRE_CTS_TCL             pnr/reset.tcl                     Reset timing from the clock tree on
+PRE_GLOBAL_ROUTE_TCL    pnr/reset.tcl                     Recovery and removal checks in the timer
+PRE_FINAL_REPORT_TCL    pnr/reset.tcl                     Recovery and removal checks in the timer
 POST_FINAL_REPORT_TCL   pnr/report.tcl                    Figures of section 3 per corner
 ======================  ================================  ==================================================
 
 The hold margin is set above zero because the final timing uses parasitics
 extracted from the routed wires, which can take several picoseconds from
 the estimate that the last repair used.
+
+2.1 Constraints
+---------------
+
+The constraints define one clock and separate minimum and maximum delays on
+every port. Their values are listed in the following table.
+
+==========================  ========  ==================================================
+Constraint                  Value ps  Note
+==========================  ========  ==================================================
+Clock period (clk)          2,083     480 MHz
+Setup uncertainty           50
+Hold uncertainty            20        Same edge, so no cycle jitter
+Input delay, maximum        416.6     A fifth of the period
+Input delay, minimum        104.15    A twentieth of the period
+Output delay, maximum       416.6     A fifth of the period
+Output delay, minimum       0
+==========================  ========  ==================================================
+
+The port delays count from the clock pin of one register of the unit
+(``-reference_pin``), because the logic on the other side of each port is
+clocked by the same tree and launches and captures at its insertion delay.
+Before the clock tree is built, every clock pin is ideal and the delays count
+from the clock edge, as in synthesis. Once the tree is built, the reference
+pin carries the insertion delay of each corner, which at ``ade_obuf`` is
+123 ps at the slow corner and 76 ps at the fast one. A single source latency
+on a virtual clock for the ports fits only one corner, because the tree at
+the fast corner is about half as long. At 200 ps, with the tree built to that
+latency at the slow corner, ``make pnr UNIT=ade_obuf`` inserted 2,627 hold
+buffers, with chains of seven on outputs at the fast corner.
+
+The register is the first that the timer lists, so the port timing follows
+that register's leaf of the tree. Where the tree is balanced this is within
+a few ps of every other register. In ``ade_lz4c`` the clock tree step
+reports an insertion delay of 163 ps to 407 ps at the slow corner, and the
+reference register sits at 367 ps.
+
+A unit's ``rst_n`` is driven by the synchronizer flop of the top, so in
+layout it takes the port delays of a data input, and its recovery and removal
+are timed like any other path. Synthesis and the layout steps up to placement
+see the reset as one unbuffered net of thousands of loads, so the constraints
+cut it there. Placement builds the reset buffers, and ``pnr/reset.tcl`` takes
+the cut back at the start of the clock tree step, so every repair from the
+clock tree on times the reset. At the top, which is synthesized but not
+laid out, the cut is on the synchronized net ``rst_sync_n`` instead, and the
+top's own ``rst_n``, which reaches only the synchronizer, stays cut in every
+run.
 
 3 Results
 =========
@@ -61,21 +110,36 @@ extracted parasitics. Every total negative slack is zero.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_ctl     23,784       0     2,969   24,264    0     384.4     53.1     975.4     23.4  pass
-ade_obuf    18,746       4     3,879   19,329    0     697.9     49.1   1,167.8     20.0  pass
-ade_ghash   61,536       0     7,465   61,992    0     804.0     89.3   1,016.2     20.9  pass
-ade_pack    67,269       8     9,166   68,378    0      62.9     74.7     743.3     18.1  pass
-ade_lz4d    83,535       0    10,576   83,614    0     157.5    102.0     976.9     21.7  pass
-ade_lz4c   148,586      48    23,538  151,000    0     175.1     75.6     841.1     17.4  pass
-ade_aes    219,998       0    25,200  219,851    0     561.3     89.6     926.7     18.7  pass
+ade_ctl     16,515       0     2,326   16,995    0     317.5     74.9     957.0     24.6  pass
+ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass
+ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass
+ade_pack    39,805       8     6,646   40,919    0     253.2     45.9     742.2     16.0  pass
+ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass
+ade_lz4c   105,737      48    19,318  108,244    0     269.7     50.1   1,030.5     14.9  pass
+ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
-Every figure was measured by ``make pnr`` with the settings of section 2 and
-two threads for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The rows of six
-units come from one call of the whole target, which took 13 minutes and
-failed only on ``ade_lz4c``. The row of ``ade_lz4c`` comes from ``make pnr
-UNIT=ade_lz4c`` after the change of section 3.1, which alters no RAM of the
-other six units at the min build. All seven units pass.
+The reset recovery and removal slacks of each unit are listed in the
+following table, in ps after routing. Each is the worst path from ``rst_n``
+to an asynchronous pin of a register.
+
+=========  ===========  ==========  ===========  ==========
+Unit       WC recovery  WC removal  BC recovery  BC removal
+=========  ===========  ==========  ===========  ==========
+ade_ctl        1,166.1        84.3      1,393.7        80.3
+ade_obuf       1,163.2       169.0      1,387.7       127.2
+ade_ghash      1,064.8       151.1      1,345.6       117.9
+ade_pack       1,350.6        64.2      1,486.2        71.2
+ade_lz4d       1,292.8       104.7      1,454.1        90.4
+ade_lz4c       1,008.1       136.8      1,311.6       103.2
+ade_aes          840.3        75.8      1,220.5        84.1
+=========  ===========  ==========  ===========  ==========
+
+Every figure of both tables was measured by ``make pnr`` on this revision of
+the constraints and layout scripts, with the settings of section 2 and two
+threads for each tool (``PNR_THREADS=2``). The seven units were run one at a
+time (``make pnr UNIT=...``), in two parallel lanes, so the gate-level checks
+of section 5 did not run with them. All seven units pass.
 
 3.1 Pin Access of fakeregfile_128x64
 ------------------------------------
@@ -95,26 +159,32 @@ min build every macro of ``ade_lz4c`` is then a ``fakeregfile_32x46``.
 3.2 Hold Buffers
 ----------------
 
-Hold repair adds 19 % to 95 % to the cells of each unit. The cells after
-synthesis and the hold buffers inserted by repair are listed in the
-following table.
+The cells after synthesis and the hold buffers that repair inserted, summed
+over the repair after the clock tree and the one after global routing, are
+listed in the following table. The figures before were measured with the
+earlier constraints, in which the 50 ps uncertainty applied to
+hold as well as setup, the minimum input delay (104 ps) was timed against an
+ideal clock while the registers saw the insertion delay of the tree, and a
+second hold repair after the clock tree raised the buffer budget to 60 %.
 
-=========  ===============  ============
-Unit       After synthesis  Hold buffers
-=========  ===============  ============
-ade_ctl             13,512         8,090
-ade_obuf             9,910         7,063
-ade_ghash           46,414         8,997
-ade_pack            33,077        31,262
-ade_lz4d            56,422        23,673
-ade_aes            157,568        53,345
-=========  ===============  ============
+=========  ===============  ============  ============
+Unit       After synthesis  Hold, before  Hold, now
+=========  ===============  ============  ============
+ade_ctl             13,512         8,090           810
+ade_obuf             9,910         7,063           920
+ade_ghash           46,414         8,997           857
+ade_pack            33,077        31,262         3,873
+ade_lz4d            56,422        23,673         3,486
+ade_lz4c            87,750    not listed         8,135
+ade_aes            157,568        53,345         9,660
+=========  ===============  ============  ============
 
-The constraints apply the 50 ps clock uncertainty to hold as well as setup
-and time the minimum input delay (104 ps) against a clock that reaches the
-registers 200 ps to 300 ps after the tree is built. Before ``pnr/hold.tcl``,
-``ade_pack`` missed hold by 181 ps at the slow corner on paths from its input
-ports.
+Hold buffers now add 1.8 % to 11.7 % to the cells of each unit, and the
+second repair is no longer used. Before the repair after the clock tree, the
+worst hold slack of each unit lay between -8.7 ps (``ade_obuf``, at a
+macro data pin) and +10.6 ps (``ade_ctl``), so nearly all of the buffers
+that remain close the 25 ps hold margin of section 2. The figures come from
+the same ``make pnr`` runs as section 3.
 
 4 Unknown Values in the Equivalence Check
 =========================================
