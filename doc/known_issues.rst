@@ -67,10 +67,17 @@ the design, and are not fixed. Each has its reason.
        default build take about 47 % more macro area with the two smaller
        register files.
    * - Hold buffers
-     - The clock uncertainty applies to hold as well as setup, and the
-       minimum input delay is timed against an ideal clock, so hold repair
-       adds 19 % to 95 % to the cells of each unit (31,262 buffers in the
-       packer).
+     - Hold repair adds 1.8 % to 11.7 % to the cells of each unit, mostly to
+       close the 25 ps hold margin (doc/physical.rst).
+   * - Port timing reference
+     - Port delays count from the clock pin of the first register that the
+       timer lists. In ade_lz4c the clock tree reports an insertion delay of
+       163 ps to 407 ps at the slow corner and that register sits at 367 ps,
+       so the port timing of that unit depends on which register it is.
+   * - Compressor clock skew
+     - The clock tree of ade_lz4c has 243 ps of skew at the slow corner, and
+       the unit has the most hold buffers (8,135). The cause has not been
+       looked into.
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate for every unit and the
        top, but the netlist as written has negative slack (the top about
