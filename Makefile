@@ -187,6 +187,30 @@ pnr:
 	fi; \
 	exit $$status
 
+# The open buffer and the compressor at the default build, one at a time, to
+# show that the full-size memories place, route and meet the clock. The pnr
+# target does not call it. UNIT picks one of the two.
+PNR_DEFAULT_DIR   ?= $(PNR_DIR)/default
+PNR_DEFAULT_UNITS := $(if $(UNIT),$(UNIT),ade_obuf ade_lz4c)
+
+.PHONY: pnr-default
+
+pnr-default:
+	@mkdir -p $(PNR_DEFAULT_DIR)
+	@status=0; \
+	for unit in $(PNR_DEFAULT_UNITS); do \
+	  echo "pnr-default: $$unit"; \
+	  rm -f $(PNR_DEFAULT_DIR)/$$unit.summary; \
+	  $(call pnr_cmd,$$unit,rtl/build_default.f,$(DESIGN_F),$(PNR_DEFAULT_DIR)) || status=1; \
+	done; \
+	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %6s\n' unit cells \
+	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' equiv; \
+	for unit in $(PNR_DEFAULT_UNITS); do \
+	  cat $(PNR_DEFAULT_DIR)/$$unit.summary 2>/dev/null || \
+	    { printf '%-10s no result\n' $$unit; status=1; }; \
+	done; \
+	exit $$status
+
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
