@@ -181,7 +181,77 @@ The reset check starts every register and macro word as unknown, holds
 be known in each of the 64 cycles after release. The same testbench without
 the reset sees all 12 unknown, so the check does not pass by default.
 
-6 Not Run
+6 Default Build
+===============
+
+At the min build the memories of the block are a few small register files,
+so the open buffer and the compressor, which hold its largest memories, are
+also laid out at the default build (``rtl/build_default.f``: 64 contexts,
+16 KiB records, a 4,096-entry hash table). They use the configuration and
+constraints of section 1 and pass on the same terms. ``make pnr-default``
+runs the two units one after the other and prints their summaries, and
+``make pnr`` does not call it. ``UNIT`` picks one of the two, and the results
+go to ``build/pnr/default`` (``PNR_DEFAULT_DIR``).
+
+The macros of the two units at the default build are listed in the
+following table.
+
+=========  ==============  ====================  ==================  ======
+Unit       Memory          Words x bits          Macro               Macros
+=========  ==============  ====================  ==================  ======
+ade_obuf   Open buffers    2 x 1,024 x 128       fakeram7_256x32         32
+ade_lz4c   History         2 x 4 x 512 x 64      fakeregfile_64x64       64
+ade_lz4c   Sequence FIFO   2,048 x 47            fakeregfile_64x64       32
+ade_lz4c   Hash table      8 x 512 x 46          fakeregfile_32x46      128
+ade_lz4c   Literal queues  2 x 1,032 x 68        fakeregfile_32x46      132
+=========  ==============  ====================  ==================  ======
+
+The results are listed in the following table, in the form of section 3.
+Every signal net is routed, and the router reports no antenna violation.
+
+=========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
+=========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+ade_obuf    23,592      32    14,158   24,926    0     355.0     78.4   1,081.0     11.3  pass
+ade_lz4c   115,054     356    61,419  130,629    0     120.6     47.6     795.0      5.4  pass
+=========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+
+The floorplan and the size of each run are listed in the following table.
+Cells after synthesis include the macros.
+
+=========  ===============  ============  ============  =========
+Unit       After synthesis  Hold buffers  Die um        Flow time
+=========  ===============  ============  ============  =========
+ade_obuf            10,719        10,706  184 x 184     1.5 min
+ade_lz4c            53,024        28,966  380 x 380     16 min
+=========  ===============  ============  ============  =========
+
+Every figure was measured by one call of ``make pnr-default`` with three
+threads for each tool (``PNR_THREADS=3``), which took 21 minutes with
+synthesis and the equivalence checks. Both units pass.
+
+6.1 Timing of the Compressor
+----------------------------
+
+The worst setup path of ``ade_lz4c`` at the slow corner runs from the held
+job (``u_seal_in.held_job_q``) through the input ready to the enable of the
+beat register (``u_seal_in.beat_data_q``). It passes 36 hold buffers. A
+timing run on the routed netlist and parasitics of ``make pnr-default`` at
+the slow corner finds each of them on the worst hold path of an input port
+(``seal_in_tdata`` or ``ctl_all_seal_slot``) whose nets the register path
+shares. The worst hold slack at the fast corner is at the read enable of a
+literal queue macro, driven from the read pointer of its FIFO.
+
+``make synth UNIT=ade_lz4c`` gives a layout estimate of +6.2 ps and a worst
+slack of -1,953 ps for the netlist as written. The worst netlist paths start
+at the emitter's sequence register (``u_emit.seq_push_data_q``), where one
+inverter drives 35 loads without buffers at a slew of about 2.5 ns, and end
+at its cost register (``u_emit.cost_q``). The tightest paths of the estimate
+run from the window register of the hash (``u_hash.hold_data_q``) into its
+multipliers. Buffering in layout closes all of them with the margin of the
+table above, so the RTL was not changed for them.
+
+7 Not Run
 =========
 
 The following were not run.
@@ -189,7 +259,9 @@ The following were not run.
 - The gate-level checks of section 5 on a top netlist synthesized after the
   RAM wrapper change of section 3.1. They ran on the netlist before it.
 - One call of the whole ``make pnr`` after that change.
-- A layout of the whole block, or of any unit at the default build.
+- A layout of the whole block at either build, or of the five other units at
+  the default build.
+- The gate-level checks of section 5 at the default build.
 - A design rule check of the GDS outside the router, and LVS.
 - Gate-level simulation of the routed netlists, which the equivalence check
   covers instead.
