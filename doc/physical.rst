@@ -230,6 +230,12 @@ Every figure was measured by one call of ``make pnr-default`` with three
 threads for each tool (``PNR_THREADS=3``), which took 21 minutes with
 synthesis and the equivalence checks. Both units pass.
 
+As at the min build, the reference of each unit names an x from default
+arms, so the target checks it with x as a don't-care (section 4). The
+stronger form with free x was also run on the same routed netlists, from the
+job files of that run with only that setting changed, and proved both units
+equal (9 s for ``ade_obuf`` and 58 s for ``ade_lz4c``).
+
 6.1 Timing of the Compressor
 ----------------------------
 
