@@ -169,6 +169,11 @@ PNR_BUILD ?= min
 PNR_JOBS  ?= 3
 PNR_UNITS := $(if $(UNIT),$(UNIT),$(UNITS))
 
+# Column titles of the unit summaries that tools/pnr.sh writes
+PNR_HEADER = printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' \
+  unit cells 'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' \
+  'WC recov' 'WC remov' 'BC recov' 'BC remov' 'hold buf' equiv
+
 .PHONY: pnr
 
 pnr:
@@ -176,9 +181,7 @@ pnr:
 	@status=0; \
 	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ \
 	  sh -c '$(call pnr_cmd,@,rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR))' || status=1; \
-	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' unit cells \
-	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' \
-	  'WC recov' 'WC remov' 'BC recov' 'BC remov' 'hold buf' equiv; \
+	$(PNR_HEADER); \
 	for unit in $(PNR_UNITS); do \
 	  cat $(PNR_DIR)/$$unit.summary 2>/dev/null || \
 	    { printf '%-10s no result\n' $$unit; status=1; }; \
@@ -205,8 +208,7 @@ pnr-default:
 	  rm -f $(PNR_DEFAULT_DIR)/$$unit.summary; \
 	  $(call pnr_cmd,$$unit,rtl/build_default.f,$(DESIGN_F),$(PNR_DEFAULT_DIR)) || status=1; \
 	done; \
-	printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %6s\n' unit cells \
-	  'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' equiv; \
+	$(PNR_HEADER); \
 	for unit in $(PNR_DEFAULT_UNITS); do \
 	  cat $(PNR_DEFAULT_DIR)/$$unit.summary 2>/dev/null || \
 	    { printf '%-10s no result\n' $$unit; status=1; }; \
