@@ -59,15 +59,14 @@ the design, and are not fixed. Each has its reason.
        did not finish in 15 minutes. The bound across records is checked in
        simulation by an assertion in ade_pack_chk and by ``dr01_packer_bound``.
    * - Layout at reduced size only
-     - Every unit passes layout one at a time at the min build
-       (doc/physical.rst), and no layout of the default build or of the whole
-       block was run. After the RAM wrapper stopped using the 128x64 register
-       file, ``ade_lz4c`` was laid out again alone, and the whole ``make pnr``
-       and its gate-level checks were not run again. The 1R1W memories of the
-       default build take about 47 % more macro area with the two smaller
-       register files.
+     - Every unit passes layout alone at the min build in one call of
+       ``make pnr``, and the open buffer and the compressor also pass at the
+       default build (``make pnr-default``, doc/physical.rst). The other five
+       units at the default build and the whole block at either build were
+       not laid out. The 1R1W memories of the default build take about 47 %
+       more macro area with the two smaller register files.
    * - Hold buffers
-     - Hold repair adds 1.8 % to 11.7 % to the cells of each unit, mostly to
+     - Hold repair adds 1.8 % to 13.1 % to the cells of each unit, mostly to
        close the 25 ps hold margin (doc/physical.rst).
    * - Port timing reference
      - Port delays count from the clock pin of the first register that the

@@ -113,7 +113,7 @@ Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup 
 ade_ctl     16,515       0     2,326   16,995    0     317.5     74.9     957.0     24.6  pass
 ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass
 ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass
-ade_pack    39,805       8     6,646   40,919    0     253.2     45.9     742.2     16.0  pass
+ade_pack    40,308       8     6,703   41,426    0     269.0     45.4     744.9     18.5  pass
 ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass
 ade_lz4c   105,737      48    19,318  108,244    0     269.7     50.1   1,030.5     14.9  pass
 ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass
@@ -129,17 +129,17 @@ Unit       WC recovery  WC removal  BC recovery  BC removal
 ade_ctl        1,166.1        84.3      1,393.7        80.3
 ade_obuf       1,163.2       169.0      1,387.7       127.2
 ade_ghash      1,064.8       151.1      1,345.6       117.9
-ade_pack       1,350.6        64.2      1,486.2        71.2
+ade_pack       1,215.8        57.0      1,416.9        71.5
 ade_lz4d       1,292.8       104.7      1,454.1        90.4
 ade_lz4c       1,008.1       136.8      1,311.6       103.2
 ade_aes          840.3        75.8      1,220.5        84.1
 =========  ===========  ==========  ===========  ==========
 
-Every figure of both tables was measured by ``make pnr`` on this revision of
-the constraints and layout scripts, with the settings of section 2 and two
-threads for each tool (``PNR_THREADS=2``). The seven units were run one at a
-time (``make pnr UNIT=...``), in two parallel lanes, so the gate-level checks
-of section 5 did not run with them. All seven units pass.
+Every figure of both tables was measured by one call of the whole ``make
+pnr`` for release 1.0, with the settings of section 2, two units at a time
+and two threads for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The call
+took 27 minutes with the gate-level checks of section 5. All seven units
+pass.
 
 3.1 Pin Access of fakeregfile_128x64
 ------------------------------------
@@ -173,13 +173,13 @@ Unit       After synthesis  Hold, before  Hold, now
 ade_ctl             13,512         8,090           810
 ade_obuf             9,910         7,063           920
 ade_ghash           46,414         8,997           857
-ade_pack            33,077        31,262         3,873
+ade_pack            33,063        31,262         4,347
 ade_lz4d            56,422        23,673         3,486
 ade_lz4c            87,750    not listed         8,135
 ade_aes            157,568        53,345         9,660
 =========  ===============  ============  ============
 
-Hold buffers now add 1.8 % to 11.7 % to the cells of each unit, and the
+Hold buffers now add 1.8 % to 13.1 % to the cells of each unit, and the
 second repair is no longer used. Before the repair after the clock tree, the
 worst hold slack of each unit lay between -8.7 ps (``ade_obuf``, at a
 macro data pin) and +10.6 ps (``ade_ctl``), so nearly all of the buffers
@@ -231,13 +231,10 @@ which leaves no arm without a value. The shift and the joined branch give the
 same values as before in every state, and the FIFO differs only at indices
 that its pointers never reach.
 
-The free form of ``ade_pack`` then passed in 50 seconds (``make pnr
-UNIT=ade_pack``). Before these changes it had ended after 17 minutes
-with neither a proof nor a run in which the two designs part (exit 2), and a
-second run from reset (``rst_n`` low for 2 cycles) ended the same way after
-25 minutes. The passing run laid the unit out anew (62,308 cells, worst setup
-slack 105.5 ps at the slow corner), and section 3 still gives the figures of
-the earlier layout.
+The free form of ``ade_pack`` then passed in ``make pnr``. Before these
+changes it had ended after 17 minutes with neither a proof nor a run in which
+the two designs part (exit 2), and a second run from reset (``rst_n`` low for
+2 cycles) ended the same way after 25 minutes.
 
 An earlier failure of ``ade_lz4d`` at output ``lz4d_ctl_cpl[17]`` came from a
 revision of ``rtl/lz4d/ade_lz4d.sv`` before its release-error hold, and was
@@ -246,8 +243,8 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (405,674 cells with
-macros) and simulated without delays, with the cell models of the PDK and the
+The top level is synthesized whole from the min build (405,218 cells with
+macros, 73,159 of them registers) and simulated without delays, with the cell models of the PDK and the
 macro models of ``rtl/common/macros``. The results are listed in the
 following table.
 
@@ -262,7 +259,8 @@ The reset check starts every register and macro word as unknown, holds
 ``rst_n`` low for 8 cycles and then requires the 12 control outputs (every
 ``valid`` and ``ready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq``) to
 be known in each of the 64 cycles after release. The same testbench without
-the reset sees all 12 unknown, so the check does not pass by default.
+the reset sees all 12 unknown, so the check does not pass by default. Both
+checks ran in the release call of ``make pnr`` of section 3.
 
 6 Default Build
 ===============
@@ -290,46 +288,50 @@ ade_lz4c   Literal queues  2 x 1,032 x 68        fakeregfile_32x46      132
 =========  ==============  ====================  ==================  ======
 
 The results are listed in the following table, in the form of section 3.
-Every signal net is routed, and the router reports no antenna violation.
+Every signal net is routed.
 
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_obuf    23,592      32    14,158   24,926    0     355.0     78.4   1,081.0     11.3  pass
-ade_lz4c   115,054     356    61,419  130,629    0     120.6     47.6     795.0      5.4  pass
+ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass
+ade_lz4c    88,131     356    59,145  103,315    0     152.9     38.3   1,001.8     19.2  pass
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
-The floorplan and the size of each run are listed in the following table.
-Cells after synthesis include the macros.
+The reset slacks, the size after synthesis (macros included), the hold
+buffers and the die of each run are listed in the following table, in ps and
+um.
 
-=========  ===============  ============  ============  =========
-Unit       After synthesis  Hold buffers  Die um        Flow time
-=========  ===============  ============  ============  =========
-ade_obuf            10,719        10,706  184 x 184     1.5 min
-ade_lz4c            53,024        28,966  380 x 380     16 min
-=========  ===============  ============  ============  =========
+=========  ===========  ==========  ===========  ==========  ===============  ============  =========
+Unit       WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
+=========  ===========  ==========  ===========  ==========  ===============  ============  =========
+ade_obuf       1,241.1       163.4      1,426.8       116.1           10,719           758  184 x 184
+ade_lz4c         535.3       209.7      1,102.6       134.9           53,024         2,421  380 x 380
+=========  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure was measured by one call of ``make pnr-default`` with three
-threads for each tool (``PNR_THREADS=3``), which took 21 minutes with
-synthesis and the equivalence checks. Both units pass.
+Every figure was measured by one call of ``make pnr-default`` for release
+1.0, with the constraints of section 2.1 and three threads for each tool
+(``PNR_THREADS=3``), which took 15 minutes with synthesis and the
+equivalence checks. Both units pass. A first call with the earlier
+constraints of section 3.2 also passed, with 10,706 and 28,966 hold buffers.
 
 As at the min build, the reference of each unit names an x from default
 arms, so the target checks it with x as a don't-care (section 4). The
 stronger form with free x was also run on the same routed netlists, from the
 job files of that run with only that setting changed, and proved both units
-equal (9 s for ``ade_obuf`` and 58 s for ``ade_lz4c``).
+equal (7 s for ``ade_obuf`` and 53 s for ``ade_lz4c``).
 
 6.1 Timing of the Compressor
 ----------------------------
 
-The worst setup path of ``ade_lz4c`` at the slow corner runs from the held
-job (``u_seal_in.held_job_q``) through the input ready to the enable of the
-beat register (``u_seal_in.beat_data_q``). It passes 36 hold buffers. A
-timing run on the routed netlist and parasitics of ``make pnr-default`` at
-the slow corner finds each of them on the worst hold path of an input port
-(``seal_in_tdata`` or ``ctl_all_seal_slot``) whose nets the register path
-shares. The worst hold slack at the fast corner is at the read enable of a
-literal queue macro, driven from the read pointer of its FIFO.
+In the first call, with the earlier constraints, the worst setup path of
+``ade_lz4c`` at the slow corner (120.6 ps) ran from the held job
+(``u_seal_in.held_job_q``) through the input ready to the enable of the beat
+register (``u_seal_in.beat_data_q``) and passed 36 hold buffers. A timing run
+on that routed netlist at the slow corner found each of them on the worst
+hold path of an input port (``seal_in_tdata`` or ``ctl_all_seal_slot``) whose
+nets the register path shares. With the port hold model of section 2.1 the
+unit takes 2,421 hold buffers instead of 28,966, and its worst setup slack is
+152.9 ps. The paths of the release call were not traced in the same way.
 
 ``make synth UNIT=ade_lz4c`` gives a layout estimate of +6.2 ps and a worst
 slack of -1,953 ps for the netlist as written. The worst netlist paths start
@@ -345,9 +347,6 @@ table above, so the RTL was not changed for them.
 
 The following were not run.
 
-- The gate-level checks of section 5 on a top netlist synthesized after the
-  RAM wrapper change of section 3.1. They ran on the netlist before it.
-- One call of the whole ``make pnr`` after that change.
 - A layout of the whole block at either build, or of the five other units at
   the default build.
 - The gate-level checks of section 5 at the default build.
