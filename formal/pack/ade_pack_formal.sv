@@ -5,6 +5,12 @@
 module ade_pack_formal
   import ade_pkg::*;
   import ade_pack_pkg::*;
+#(
+  // Every record full size at granule 64, beats back to back, no errors
+  parameter bit FULL_SIZE = 1'b0,
+  // Covers of the staging reads in place of the assertions
+  parameter bit REACH     = 1'b0
+)
 (
   input logic                 clk,
 
@@ -12,18 +18,44 @@ module ade_pack_formal
   input logic                 any_offer,
   input logic [REC_LEN_W-1:0] any_len,
   input gran_e                any_gran,
+  input logic                 any_error,
+  input logic                 any_framing,
+  input logic                 any_beat,
   input logic                 any_push,
   input logic [REC_LEN_W-1:0] any_lit,
   input logic [REC_LEN_W-1:0] any_match
 );
 
-  // seal_out is always ready and every job is good: backpressure only delays
-  // the reads, and a job that fails takes no staging buffer.
+  // seal_out is always ready and no context is zeroized. Backpressure only
+  // delays the reads, and a zeroized record reads no staging word.
   localparam logic SINK_READY = 1'b1;
-  localparam logic JOB_ERROR  = 1'b0;
 
-  // Sequences reach the packer within this many windows of their match end
-  localparam int PUSH_WINDOWS = 2;
+  localparam int COUNT_W = REC_LEN_W + 4;
+
+  // Choices, fixed for the full-size and reach runs
+  logic                 fixed;
+  logic                 offer;
+  logic [REC_LEN_W-1:0] offer_len;
+  gran_e                offer_gran;
+  logic                 offer_error;
+  logic                 offer_framing;
+  logic                 beat_offer;
+  logic                 seq_push;
+  logic [REC_LEN_W-1:0] seq_lit;
+  logic [REC_LEN_W-1:0] seq_match;
+
+  // A reach run takes records of 16 bytes, each one sequence of an 8-byte
+  // match and a final literal run.
+  assign fixed         = FULL_SIZE || REACH;
+  assign offer         = fixed || any_offer;
+  assign offer_len     = FULL_SIZE ? REC_LEN_W'(MAX_REC_BYTES) : REACH ? REC_LEN_W'(16) : any_len;
+  assign offer_gran    = fixed ? GRAN_64 : any_gran;
+  assign offer_error   = !fixed && any_error;
+  assign offer_framing = !fixed && any_framing;
+  assign beat_offer    = fixed || any_beat;
+  assign seq_push      = REACH || any_push;
+  assign seq_lit       = REACH ? '0 : any_lit;
+  assign seq_match     = REACH ? REC_LEN_W'(8) : any_match;
 
   // ==========================================================================
   // Reset and slots
@@ -74,6 +106,7 @@ module ade_pack_formal
   logic [REC_LEN_W-1:0]  cand_len_q;
   gran_e                 cand_gran_q;
   logic                  cand_err_q;
+  logic                  cand_framing_q;
 
   ade_pack u_pack (
     .clk                    (clk),
@@ -152,55 +185,75 @@ module ade_pack_formal
   // Compressor
   // ==========================================================================
 
-  // Only the lengths matter here: the compressor takes one window per cycle,
-  // hands a sequence over at most one per window and within PUSH_WINDOWS of
-  // its match end, and the last sequence in the cycle before the record ends.
+  // Only lengths and times matter here. The compressor holds two records,
+  // takes beats of one record at a time with any gaps, and sends the end
+  // pulse LZ4C_DRAIN cycles after the last beat. Sequences come in record
+  // order, at most one per cycle and one per window taken, each after the
+  // bytes it covers were taken, and the last one is on offer by the end
+  // pulse. Literals become available only with their sequence. A record may
+  // start as soon as the previous one has taken its last beat, which is
+  // earlier than the compressor allows.
 
-  logic                 in_rec_q;
-  logic                 rec_good_q;
-  logic [REC_LEN_W-1:0] rec_len_q;
-  gran_e                rec_gran_q;
-  logic [REC_LEN_W-1:0] beats_left_q;
-  logic [REC_LEN_W+3:0] passed_q;
-  logic [REC_LEN_W+3:0] cover_q;
-  logic [REC_LEN_W+3:0] lz4_q;
-  logic [REC_LEN_W+3:0] last_start_q;
-  logic                 matched_q;
-  logic [5:0]           drain_q;
-  logic                 draining_q;
-  logic                 rec_hist_q;
+  logic [1:0]           rec_valid_q;
+  logic [1:0]           rec_in_q;
+  logic [1:0]           rec_good_q;
+  logic [1:0]           rec_framing_q;
+  logic [1:0]           rec_hist_q;
+  logic [1:0]           rec_done_q;
+  logic [REC_LEN_W-1:0] rec_len_q   [2];
+  gran_e                rec_gran_q  [2];
+  logic [REC_LEN_W-1:0] rec_beats_q [2];
+  logic [REC_LEN_W-1:0] rec_taken_q [2];
+  logic [4:0]           rec_age_q   [2];
+  logic [COUNT_W-1:0]   rec_lz4_q   [2];
+  logic                 new_q;
+  logic                 old_q;
+
   logic [1:0]           hist_busy_q;
-  logic [REC_LEN_W+3:0] lit_count_q;
+  logic [COUNT_W-1:0]   cover_q;
+  logic [COUNT_W-1:0]   lz4_q;
+  logic [REC_LEN_W-1:0] seqs_q;
+  logic [COUNT_W-1:0]   lit_count_q;
   logic                 seq_valid_q;
   lz4_seq_t             seq_q;
 
+  logic                 taking;
+  logic                 beat;
   logic                 start_hist;
   logic                 hist_ok;
+  logic                 emit_rec;
+  logic                 emit_ok;
+  logic                 seq_free;
+  logic [COUNT_W-1:0]   passed;
+  logic                 due;
   logic                 push;
   logic                 final_push;
-  logic [REC_LEN_W+3:0] push_end;
-  logic [REC_LEN_W+3:0] push_start;
-  logic [REC_LEN_W+3:0] final_lit;
-  logic [REC_LEN_W+3:0] push_bytes;
-  logic [REC_LEN_W+3:0] final_bytes;
+  logic [COUNT_W-1:0]   push_end;
+  logic [COUNT_W-1:0]   push_start;
+  logic [COUNT_W-1:0]   final_lit;
+  logic [COUNT_W-1:0]   push_bytes;
+  logic [COUNT_W-1:0]   final_bytes;
 
-  function automatic logic [REC_LEN_W+3:0] ext_count(logic [REC_LEN_W-1:0] n);
+  function automatic logic [COUNT_W-1:0] ext_count(logic [REC_LEN_W-1:0] n);
     logic [EXT_W+7:0] field;
     field = ext_of(n);
-    return (REC_LEN_W + 4)'(field[EXT_W+7:8]);
+    return COUNT_W'(field[EXT_W+7:8]);
   endfunction
 
-  assign start_hist = !hist_busy_q[0] ? 1'b0 : 1'b1;
+  // Input
+  assign taking     = rec_in_q != 2'b00;
+  assign beat       = taking && beat_offer;
+  assign start_hist = hist_busy_q[0];
   assign hist_ok    = cand_err_q || (hist_busy_q != 2'b11);
 
-  assign start_valid = cand_valid_q && !in_rec_q && !draining_q && admit && slot_q && hist_ok;
+  assign start_valid = cand_valid_q && admit && slot_q && !taking && !rec_valid_q[new_q] && hist_ok;
   assign start_buf   = start_hist;
 
   always_comb begin
-    start_job     = '0;
-    start_job.len = cand_len_q;
+    start_job      = '0;
+    start_job.len  = cand_len_q;
     start_job.gran = cand_gran_q;
-    start_job.err = cand_err_q ? ERR_LENGTH : ERR_OK;
+    start_job.err  = cand_err_q ? ERR_NO_KEY : ERR_OK;
   end
 
   // Candidate
@@ -209,93 +262,114 @@ module ade_pack_formal
       cand_valid_q <= 1'b0;
     end else if (start_valid) begin
       cand_valid_q <= 1'b0;
-    end else if (!cand_valid_q && any_offer && (any_len <= REC_LEN_W'(MAX_REC_BYTES))) begin
-      cand_valid_q <= 1'b1;
-      cand_len_q   <= any_len;
-      cand_gran_q  <= any_gran;
-      cand_err_q   <= JOB_ERROR;
+    end else if (!cand_valid_q && offer && (offer_len <= REC_LEN_W'(MAX_REC_BYTES))) begin
+      cand_valid_q   <= 1'b1;
+      cand_len_q     <= offer_len;
+      cand_gran_q    <= offer_gran;
+      cand_err_q     <= offer_error;
+      cand_framing_q <= offer_framing;
     end
   end
 
-  // Sequences
-  assign push_start  = cover_q + (REC_LEN_W + 4)'(any_lit);
-  assign push_end    = push_start + (REC_LEN_W + 4)'(any_match);
-  assign push        = (in_rec_q || draining_q) && rec_good_q && any_push && !seq_valid_q &&
-                       !final_push && (any_match >= REC_LEN_W'(4)) &&
-                       (push_end <= passed_q) &&
-                       (push_end + (REC_LEN_W + 4)'(5) <= (REC_LEN_W + 4)'(rec_len_q)) &&
-                       (push_end + (REC_LEN_W + 4)'(8 * PUSH_WINDOWS) >= passed_q) &&
-                       (!matched_q || ((push_start >> 3) > last_start_q));
-  assign final_push  = draining_q && rec_good_q && (drain_q == 6'd1);
-  assign final_lit   = (REC_LEN_W + 4)'(rec_len_q) - cover_q;
-  assign push_bytes  = (REC_LEN_W + 4)'(3) + (REC_LEN_W + 4)'(any_lit) + ext_count(any_lit) +
-                       ext_count(any_match - REC_LEN_W'(4));
-  assign final_bytes = (REC_LEN_W + 4)'(1) + final_lit + ext_count(REC_LEN_W'(final_lit));
+  // Sequences of the oldest record whose last sequence is still to come
+  assign emit_rec   = (rec_valid_q[old_q] && !rec_done_q[old_q]) ? old_q : !old_q;
+  assign emit_ok    = rec_valid_q[emit_rec] && !rec_done_q[emit_rec];
+  assign seq_free   = !seq_valid_q || seq_ready;
+  assign passed     = (COUNT_W'(rec_taken_q[emit_rec]) << 3) > COUNT_W'(rec_len_q[emit_rec]) ?
+                      COUNT_W'(rec_len_q[emit_rec]) : COUNT_W'(rec_taken_q[emit_rec]) << 3;
+  assign due        = !rec_in_q[emit_rec] && (rec_age_q[emit_rec] == 5'(LZ4C_DRAIN - 1));
 
-  // Sequences left behind at the end of a record's windows are pushed late
-  // by the parse, so a record only ends once its coverage has caught up.
+  assign push_start  = cover_q + COUNT_W'(seq_lit);
+  assign push_end    = push_start + COUNT_W'(seq_match);
+  assign push        = emit_ok && seq_free && seq_push && !due && (seq_match >= REC_LEN_W'(4)) &&
+                       (push_end <= passed) &&
+                       (push_end + COUNT_W'(5) <= COUNT_W'(rec_len_q[emit_rec])) &&
+                       (seqs_q < rec_taken_q[emit_rec]);
+  assign final_push  = emit_ok && seq_free && !rec_in_q[emit_rec] &&
+                       (due || (seq_push && (seq_match == '0)));
+  assign final_lit   = COUNT_W'(rec_len_q[emit_rec]) - cover_q;
+  assign push_bytes  = COUNT_W'(3) + COUNT_W'(seq_lit) + ext_count(seq_lit) +
+                       ext_count(seq_match - REC_LEN_W'(4));
+  assign final_bytes = COUNT_W'(1) + final_lit + ext_count(REC_LEN_W'(final_lit));
+
+  assign end_valid = rec_valid_q[old_q] && !rec_in_q[old_q] &&
+                     (rec_age_q[old_q] == 5'(LZ4C_DRAIN));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_rec_q     <= 1'b0;
-      draining_q   <= 1'b0;
-      seq_valid_q  <= 1'b0;
-      lit_count_q  <= '0;
-      hist_busy_q  <= '0;
+      rec_valid_q <= '0;
+      rec_in_q    <= '0;
+      new_q       <= 1'b0;
+      old_q       <= 1'b0;
+      hist_busy_q <= '0;
+      seq_valid_q <= 1'b0;
+      cover_q     <= '0;
+      lz4_q       <= '0;
+      seqs_q      <= '0;
+      lit_count_q <= '0;
     end else begin
+      // Beats and drain
+      for (int r = 0; r < 2; r++) begin
+        if (rec_in_q[r] && beat) begin
+          rec_taken_q[r] <= rec_taken_q[r] + REC_LEN_W'(1);
+          if (rec_taken_q[r] + REC_LEN_W'(1) == rec_beats_q[r]) begin
+            rec_in_q[r]  <= 1'b0;
+            rec_age_q[r] <= 5'd1;
+          end
+        end else if (!rec_in_q[r] && (rec_age_q[r] != 5'(LZ4C_DRAIN))) begin
+          rec_age_q[r] <= rec_age_q[r] + 5'd1;
+        end
+      end
+
+      if (end_valid) begin
+        rec_valid_q[old_q] <= 1'b0;
+        old_q              <= !old_q;
+      end
+
       if (start_valid) begin
-        in_rec_q     <= 1'b1;
-        rec_good_q   <= !cand_err_q;
-        rec_len_q    <= cand_len_q;
-        rec_gran_q   <= cand_gran_q;
-        rec_hist_q   <= start_hist;
-        beats_left_q <= beats_of(cand_len_q);
-        passed_q     <= '0;
-        cover_q      <= '0;
-        lz4_q        <= '0;
-        matched_q    <= 1'b0;
-      end else if (in_rec_q) begin
-        passed_q <= ((passed_q + (REC_LEN_W + 4)'(8)) > (REC_LEN_W + 4)'(rec_len_q)) ?
-                    (REC_LEN_W + 4)'(rec_len_q) : passed_q + (REC_LEN_W + 4)'(8);
-        if (beats_left_q == REC_LEN_W'(1)) begin
-          in_rec_q   <= 1'b0;
-          draining_q <= 1'b1;
-          drain_q    <= 6'(LZ4C_DRAIN);
-        end
-        beats_left_q <= beats_left_q - REC_LEN_W'(1);
+        rec_valid_q[new_q]   <= 1'b1;
+        rec_in_q[new_q]      <= beats_of(cand_len_q) != REC_LEN_W'(1);
+        rec_good_q[new_q]    <= !cand_err_q;
+        rec_framing_q[new_q] <= cand_framing_q;
+        rec_hist_q[new_q]    <= start_hist;
+        rec_done_q[new_q]    <= cand_err_q;
+        rec_len_q[new_q]     <= cand_len_q;
+        rec_gran_q[new_q]    <= cand_gran_q;
+        rec_beats_q[new_q]   <= beats_of(cand_len_q);
+        rec_taken_q[new_q]   <= REC_LEN_W'(1);
+        rec_age_q[new_q]     <= 5'd1;
+        rec_lz4_q[new_q]     <= '0;
+        new_q                <= !new_q;
       end
 
-      if (draining_q) begin
-        drain_q <= drain_q - 6'd1;
-        if (drain_q == 6'd1) begin
-          draining_q <= 1'b0;
-        end
-      end
-
+      // Sequences
       if (seq_valid_q && seq_ready) begin
         seq_valid_q <= 1'b0;
       end
       if (push) begin
-        seq_valid_q        <= 1'b1;
-        seq_q.lit_len      <= any_lit;
-        seq_q.match_len    <= any_match;
-        seq_q.offset       <= 16'd1;
-        seq_q.last         <= 1'b0;
-        cover_q            <= push_end;
-        lz4_q              <= lz4_q + push_bytes;
-        last_start_q       <= push_start >> 3;
-        matched_q          <= 1'b1;
+        seq_valid_q     <= 1'b1;
+        seq_q.lit_len   <= seq_lit;
+        seq_q.match_len <= seq_match;
+        seq_q.offset    <= 16'd1;
+        seq_q.last      <= 1'b0;
+        cover_q         <= push_end;
+        lz4_q           <= lz4_q + push_bytes;
+        seqs_q          <= seqs_q + REC_LEN_W'(1);
       end else if (final_push) begin
-        seq_valid_q        <= 1'b1;
-        seq_q.lit_len      <= REC_LEN_W'(final_lit);
-        seq_q.match_len    <= '0;
-        seq_q.offset       <= '0;
-        seq_q.last         <= 1'b1;
-        cover_q            <= (REC_LEN_W + 4)'(rec_len_q);
-        lz4_q              <= lz4_q + final_bytes;
+        seq_valid_q                <= 1'b1;
+        seq_q.lit_len              <= REC_LEN_W'(final_lit);
+        seq_q.match_len            <= '0;
+        seq_q.offset               <= '0;
+        seq_q.last                 <= 1'b1;
+        rec_done_q[emit_rec]       <= 1'b1;
+        rec_lz4_q[emit_rec]        <= lz4_q + final_bytes;
+        cover_q                    <= '0;
+        lz4_q                      <= '0;
+        seqs_q                     <= '0;
       end
 
-      lit_count_q <= lit_count_q - (REC_LEN_W + 4)'(lit_pop) +
-                     (push ? (REC_LEN_W + 4)'(any_lit) : '0) +
+      lit_count_q <= lit_count_q - COUNT_W'(lit_pop) +
+                     (push ? COUNT_W'(seq_lit) : '0) +
                      (final_push ? final_lit : '0);
 
       if (hist_free) begin
@@ -309,31 +383,19 @@ module ade_pack_formal
 
   assign seq_valid = seq_valid_q;
   assign seq       = seq_q;
-  assign lit_avail = (lit_count_q > (REC_LEN_W + 4)'(16)) ? 5'd16 : 5'(lit_count_q);
-
-  // The record ends with the drain, after its last sequence
-  logic end_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_q <= 1'b0;
-    end else begin
-      end_q <= draining_q && (drain_q == 6'd1);
-    end
-  end
+  assign lit_avail = (lit_count_q > COUNT_W'(16)) ? 5'd16 : 5'(lit_count_q);
 
   always_comb begin
-    end_rec                = '0;
-    end_rec.job.len        = rec_len_q;
-    end_rec.job.gran       = rec_gran_q;
-    end_rec.job.err        = rec_good_q ? ERR_OK : ERR_LENGTH;
-    end_rec.hist_buf       = rec_hist_q;
-    end_rec.has_seqs       = rec_good_q;
-    end_rec.lz4_len        = REC_LEN_W'(lz4_q);
-    end_rec.compressed     = rec_good_q && (lz4_q < (REC_LEN_W + 4)'(rec_len_q));
+    end_rec            = '0;
+    end_rec.job.len    = rec_len_q[old_q];
+    end_rec.job.gran   = rec_gran_q[old_q];
+    end_rec.job.err    = !rec_good_q[old_q] ? ERR_NO_KEY :
+                         rec_framing_q[old_q] ? ERR_FRAMING : ERR_OK;
+    end_rec.hist_buf   = rec_hist_q[old_q];
+    end_rec.has_seqs   = rec_good_q[old_q];
+    end_rec.lz4_len    = REC_LEN_W'(rec_lz4_q[old_q]);
+    end_rec.compressed = rec_good_q[old_q] && (rec_lz4_q[old_q] < COUNT_W'(rec_len_q[old_q]));
   end
-
-  assign end_valid = end_q;
 
   // ==========================================================================
   // Properties
@@ -360,15 +422,29 @@ module ade_pack_formal
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      assert (!u_pack.stage_rd_en ||
-              (word_seen_q[u_pack.stage_rd_buf] &&
-               (word_rec_q[u_pack.stage_rd_buf] == u_pack.stage_rd_rec) &&
-               (((WORD_W + 1)'(u_pack.stage_rd_word) < word_count_q[u_pack.stage_rd_buf]) ||
-                word_done_q[u_pack.stage_rd_buf])));
-      assert (!seq_valid || seq_ready);
-      assert (lit_pop <= lit_avail);
+  if (!REACH) begin : g_assert
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (!u_pack.stage_rd_en ||
+                (word_seen_q[u_pack.stage_rd_buf] &&
+                 (word_rec_q[u_pack.stage_rd_buf] == u_pack.stage_rd_rec) &&
+                 (((WORD_W + 1)'(u_pack.stage_rd_word) < word_count_q[u_pack.stage_rd_buf]) ||
+                  word_done_q[u_pack.stage_rd_buf])));
+        assert (!seq_valid || seq_ready);
+        assert (lit_pop <= lit_avail);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  if (REACH) begin : g_cover
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        cover (u_pack.stage_rd_en);
+      end
     end
   end
 
