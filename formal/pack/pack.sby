@@ -6,16 +6,18 @@
 # elaborates (its length-extension split needs REC_LEN_W of 8 or more).
 #
 # The bound: staging word w of a record is written no later than cycle
-# J0 + 2w + 5, where J0 is the record's J0 decision, one or two cycles after
-# its end pulse. With seal_out ready the output phase reads word w at
-# J0 + 2w + 6, so the assertion that every staging read finds its word
-# written for the same record is the bound. The sequence banks never refuse a
-# sequence, so the compressor's queue holds no more than the entry on offer,
-# and a literal pop never passes the literals on offer.
+# J0 + 2w + 5, where J0 is the record's J0 decision, at least one cycle after
+# its end pulse (one or two when the schedule is idle). With seal_out ready
+# the output phase reads word w at J0 + 2w + 6, so the assertion that every
+# staging read finds its word written for the same record is the bound.
+# The sequence banks never refuse a sequence, so the compressor's queue
+# holds no more than the entry on offer, and a literal pop never passes the
+# literals on offer.
 #
 # bmc: any mix of record lengths, granules, errors and input gaps. Bounded at
 # 29 steps from reset, which ends on the first cycle a staging read can
-# happen (a record of two beats).
+# happen (a record of two beats). Two back-to-back records of 128 bytes need
+# about 90 steps, and a run of 31 steps had not finished after 8 minutes.
 #
 # full: records of 128 bytes at granule 64, beats back to back, any
 # sequences. Bounded at 43 steps, which ends on the first staging read of
