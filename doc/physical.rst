@@ -202,8 +202,9 @@ Without the option the check requires the netlist to match for every value
 that each x could take, which is stronger. ``tools/pnr.sh`` runs this free
 form whenever the list names no x, which is the case for ``ade_pack``. The
 reference of every other unit names an x, and each was also checked in the
-free form on the same routed netlist. The results are listed in the
-following table.
+free form on the routed netlist of the release call of section 3, from the
+job file of that call with only that setting changed. The results are listed
+in the following table.
 
 =========  ===============  ==========  =========
 Unit       Origin of the x  Don't-care  Free x
