@@ -15,6 +15,12 @@ module ade_key_probe
     input int entry,
     input bit [255:0] value
   );
+  import "DPI-C" function void ade_probe_part(
+    input int storage,
+    input int unit_index,
+    input int entry,
+    input bit [255:0] value
+  );
 
   // ==========================================================================
   // Storage numbers, the same as in tb_probe.h
@@ -37,6 +43,10 @@ module ade_key_probe
   localparam int PipeStage = 20;
   localparam int Broadcast = 21;
   localparam int SetupState = 22;
+  localparam int OpenBuffer = 23;
+  localparam int OpenWatch = 24;
+  localparam int JobCopy = 25;
+  localparam int GhashStage = 26;
 
   localparam int ROUND_KEYS = 15;
   localparam int ENTRY_STAGES = 3;
@@ -52,16 +62,21 @@ module ade_key_probe
   // ==========================================================================
 
   // Bit 0 reads the storage, bit 1 the AES pipeline, the setup state and the
-  // broadcast. The mode is taken at the rising edge and used at the next
-  // falling edge, so every read sees the registers of one cycle.
+  // broadcast, bit 2 the open buffer ports and bit 3 both open buffers in
+  // full. The mode is taken at the rising edge and used at the next falling
+  // edge, so every read sees the registers of one cycle.
   bit read_storage_q;
   bit read_pipe_q;
+  bit watch_open_q;
+  bit dump_open_q;
 
   always @(posedge clk) begin
-    bit [1:0] mode;
-    mode = 2'(ade_probe_mode());
+    bit [3:0] mode;
+    mode = 4'(ade_probe_mode());
     read_storage_q <= mode[0];
     read_pipe_q    <= mode[1];
+    watch_open_q   <= mode[2];
+    dump_open_q    <= mode[3];
   end
 
   // ==========================================================================
@@ -222,6 +237,150 @@ module ade_key_probe
                        u_aes.mid_valid[r], u_aes.mid_kill[r], 1'b0, u_aes.mid_side[r].ctx));
         ade_probe_word(PipeStage, 0, 2 * r + 2, stage_word(
                        u_aes.out_valid[r], u_aes.out_kill[r], u_aes.out_seal[r], u_aes.out_side[r].ctx));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Salt and IV copies of jobs, GHASH multiplier stages
+  // ==========================================================================
+
+  // Each copy as {valid} above a 24-bit context above 160 bits of data
+  function automatic bit [255:0] copy_word(logic valid, logic [CTX_W-1:0] ctx, logic [159:0] data);
+    return {31'd0, valid === 1'b1, 8'd0, 24'(ctx), 32'd0, data};
+  endfunction
+
+  localparam int PACK_SLOTS = ade_pack_pkg::REC_SLOTS;
+  localparam int OPEN_QUEUE_SLOTS = 4;  // issue queue of ade_obuf_in
+
+  always @(negedge clk) begin
+    if (read_storage_q) begin
+      for (int i = 0; i < PACK_SLOTS; i++) begin
+        ade_probe_word(JobCopy, 0, i, copy_word(
+                       u_pack.u_sched.tbl_valid_q[i], u_pack.u_sched.tbl_q[i].job.ctx,
+                       160'(u_pack.u_sched.tbl_q[i].job.iv)));
+      end
+      ade_probe_word(JobCopy, 1, 0, copy_word(
+                     u_pack.u_sched.active_q, u_pack.u_sched.cur_ctx_q, 160'(u_pack.u_sched.cur_iv_q)));
+      ade_probe_word(JobCopy, 2, 0, copy_word(
+                     u_pack.u_sched.item_valid_q, u_pack.u_sched.item_q.ctx, 160'(u_pack.u_sched.item_q.iv)));
+      ade_probe_word(JobCopy, 3, 0, copy_word(
+                     u_pack.u_issue.s2_valid_q, u_pack.u_issue.s2_q.ctx, 160'(u_pack.u_issue.s2_q.iv)));
+      ade_probe_word(JobCopy, 4, 0, copy_word(
+                     u_pack.u_issue.s2_valid_q, u_pack.u_issue.s2_q.ctx, 160'(u_pack.u_issue.s2_ctr_q)));
+      ade_probe_word(JobCopy, 5, 0, copy_word(
+                     u_pack.u_issue.s3_valid_q, u_pack.u_issue.s3_q.ctx, 160'(u_pack.u_issue.s3_q.iv)));
+      ade_probe_word(JobCopy, 6, 0, copy_word(
+                     u_pack.u_issue.s3_valid_q, u_pack.u_issue.s3_q.ctx, 160'(u_pack.u_issue.s3_ctr_q)));
+      ade_probe_word(JobCopy, 7, 0, copy_word(
+                     u_pack.u_issue.req_valid_q, u_pack.u_issue.req_q.side.ctx, 160'(u_pack.u_issue.req_q.ctr)));
+
+      ade_probe_word(JobCopy, 8, 0, copy_word(
+                     u_obuf.u_in.state_q != 0, u_obuf.u_in.ctx_q, 160'(u_obuf.u_in.salt_q)));
+      ade_probe_word(JobCopy, 9, 0, copy_word(
+                     u_obuf.u_in.state_q != 0, u_obuf.u_in.ctx_q, 160'(u_obuf.u_in.iv_q)));
+      for (int i = 0; i < OPEN_QUEUE_SLOTS; i++) begin
+        ade_probe_word(JobCopy, 10, i, copy_word(
+                       u_obuf.u_in.queue_valid_q[i], u_obuf.u_in.queue_q[i].req.side.ctx,
+                       160'(u_obuf.u_in.queue_q[i].req.ctr)));
+      end
+      ade_probe_word(JobCopy, 11, 0, copy_word(
+                     u_obuf.u_in.req_valid_q, u_obuf.u_in.req_q.side.ctx, 160'(u_obuf.u_in.req_q.ctr)));
+
+      // Operands sit beside the first tag stage, partial products beside the second
+      ade_probe_word(GhashStage, 0, 0, copy_word(u_ghash.m1_valid_q, u_ghash.m1_ctx_q, 160'(u_ghash.mul_a_q)));
+      ade_probe_word(GhashStage, 1, 0, copy_word(u_ghash.m1_valid_q, u_ghash.m1_ctx_q, 160'(u_ghash.mul_b_q)));
+      for (int g = 0; g < 4; g++) begin
+        ade_probe_word(GhashStage, 2 + g, 0, copy_word(
+                       u_ghash.m2_valid_q, u_ghash.m2_ctx_q, 160'(u_ghash.u_mul.part_q[g])));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Open buffers
+  // ==========================================================================
+
+  // The tile choice of the RAM wrapper, repeated here because the probe needs
+  // the tile names. A wrong choice names no instance and stops elaboration.
+  localparam int OPEN_WORDS = REC_WORDS16;
+  localparam bit OPEN_FLOPS = BLK_W * OPEN_WORDS <= 4096;
+  localparam int TileWidth[4] = '{256, 64, 32, 39};
+  localparam int TileDepth[4] = '{256, 128, 256, 2048};
+  localparam int TileArea[4] = '{279300, 36115, 35112, 338698};
+
+  function automatic int open_tiles(int shape);
+    return ((BLK_W + TileWidth[shape] - 1) / TileWidth[shape]) *
+        ((OPEN_WORDS + TileDepth[shape] - 1) / TileDepth[shape]);
+  endfunction
+
+  function automatic int open_shape();
+    int best;
+    best = 0;
+    for (int shape = 1; shape < 4; shape++) begin
+      if (open_tiles(shape) * TileArea[shape] < open_tiles(best) * TileArea[best]) best = shape;
+    end
+    return best;
+  endfunction
+
+  localparam int OPEN_SHAPE = open_shape();
+  localparam int OPEN_TILE_W = TileWidth[OPEN_SHAPE];
+  localparam int OPEN_TILE_D = TileDepth[OPEN_SHAPE];
+  localparam int OPEN_ROWS = (OPEN_WORDS + OPEN_TILE_D - 1) / OPEN_TILE_D;
+  localparam int OPEN_COLS = (BLK_W + OPEN_TILE_W - 1) / OPEN_TILE_W;
+
+  // Each buffer as {plain write, failed, killed, sweep, busy, allocated}
+  // above a 24-bit context, then the port address
+  always @(negedge clk) begin
+    if (watch_open_q) begin
+      for (int b = 0; b < 2; b++) begin
+        ade_probe_word(OpenWatch, b, 0, 256'({
+                       32'(u_obuf.ram_addr[b]), 2'd0, u_obuf.ram_plain_wr[b], u_obuf.u_gate.failed_q[b],
+                       u_obuf.u_gate.killed_q[b], u_obuf.gate_ram_sweep_en[b], u_obuf.u_gate.busy_q[b],
+                       u_obuf.u_gate.alloc && (u_obuf.u_gate.alloc_buf == 1'(b)),
+                       24'(u_obuf.u_gate.buf_ctx_q[b])}));
+      end
+    end
+  end
+
+  // Both buffers are read in full on request, and while watched in the cycle
+  // of an allocation, before the new record can write
+  for (genvar b = 0; b < 2; b++) begin : g_open
+    if (OPEN_FLOPS) begin : g_flops
+      always @(negedge clk) begin
+        if (dump_open_q || (watch_open_q && u_obuf.u_gate.alloc)) begin
+          for (int w = 0; w < OPEN_WORDS; w++) begin
+            ade_probe_word(OpenBuffer, b, w, 256'(u_obuf.g_buf[b].u_ram.g_flops.mem_q[w]));
+          end
+        end
+      end
+    end else begin : g_macros
+      for (genvar row = 0; row < OPEN_ROWS; row++) begin : g_row
+        for (genvar col = 0; col < OPEN_COLS; col++) begin : g_col
+          if (OPEN_SHAPE == 1) begin : g_128x64
+            always @(negedge clk) begin
+              if (dump_open_q || (watch_open_q && u_obuf.u_gate.alloc)) begin
+                for (int a = 0; a < OPEN_TILE_D && row * OPEN_TILE_D + a < OPEN_WORDS; a++) begin
+                  ade_probe_part(OpenBuffer, b, row * OPEN_TILE_D + a, 256'(
+                                 u_obuf.g_buf[b].u_ram.g_macros.g_row[row].g_col[col].g_128x64.u_macro.mem_q[a])
+                                 << (col * OPEN_TILE_W));
+                end
+              end
+            end
+          end else if (OPEN_SHAPE == 2) begin : g_256x32
+            always @(negedge clk) begin
+              if (dump_open_q || (watch_open_q && u_obuf.u_gate.alloc)) begin
+                for (int a = 0; a < OPEN_TILE_D && row * OPEN_TILE_D + a < OPEN_WORDS; a++) begin
+                  ade_probe_part(OpenBuffer, b, row * OPEN_TILE_D + a, 256'(
+                                 u_obuf.g_buf[b].u_ram.g_macros.g_row[row].g_col[col].g_256x32.u_macro.mem_q[a])
+                                 << (col * OPEN_TILE_W));
+                end
+              end
+            end
+          end else begin : g_shape_check
+            $error("ade_key_probe reads open buffer tiles of 128x64 and 256x32 only");
+          end
+        end
       end
     end
   end

@@ -27,6 +27,12 @@ void KeyProbe::record(int storage, int unit, int entry, const uint32_t* value) {
   for (size_t i = 0; i < word.size(); ++i) word[i] = value[i];
 }
 
+// Tiles of one word arrive one by one, each shifted to its place
+void KeyProbe::record_part(int storage, int unit, int entry, const uint32_t* value) {
+  ProbeValue& word = frames[env_.cycle() + 1].words[ProbeKey(storage, unit, entry)];
+  for (size_t i = 0; i < word.size(); ++i) word[i] |= value[i];
+}
+
 }  // namespace tb
 
 // ============================================================================
@@ -37,4 +43,8 @@ extern "C" int ade_probe_mode() { return tb::active_probe ? tb::active_probe->mo
 
 extern "C" void ade_probe_word(int storage, int unit_index, int entry, const svBitVecVal* value) {
   if (tb::active_probe) tb::active_probe->record(storage, unit_index, entry, value);
+}
+
+extern "C" void ade_probe_part(int storage, int unit_index, int entry, const svBitVecVal* value) {
+  if (tb::active_probe) tb::active_probe->record_part(storage, unit_index, entry, value);
 }

@@ -35,11 +35,39 @@ enum ProbeStorage : int {
   kPipeStage = 20,     // entry: stage
   kBroadcast = 21,
   kSetupState = 22,    // unit: 0 expansion, 1 powers
+  kOpenBuffer = 23,    // unit: buffer, entry: word
+  kOpenWatch = 24,     // unit: buffer; {write, failed, killed, sweep, busy, allocated, context}, address
+  kJobCopy = 25,       // unit: copy (kPack* and kOpen*), entry: slot; tagged
+  kGhashStage = 26,    // unit: 0 operand a, 1 operand b, 2 to 5 partial products; tagged
 };
+
+// Salt and IV copies of jobs read as kJobCopy units
+enum ProbeCopy : int {
+  kPackTableIv = 0,  // entry: record slot
+  kPackPhaseIv = 1,
+  kPackItemIv = 2,
+  kPackStage2Iv = 3,
+  kPackStage2Counter = 4,
+  kPackStage3Iv = 5,
+  kPackStage3Counter = 6,
+  kPackRequestCounter = 7,
+  kOpenSalt = 8,
+  kOpenIv = 9,
+  kOpenQueueCounter = 10,  // entry: queue slot
+  kOpenRequestCounter = 11,
+  kJobCopies = 12,
+};
+
+// A tagged word holds 160 bits of data in words 0 to 4, the context in word 6
+// and a valid bit in word 7
+inline int tagged_ctx(const std::array<uint32_t, 8>& value) { return static_cast<int>(value[6] & 0xffffff); }
+inline bool tagged_valid(const std::array<uint32_t, 8>& value) { return value[7] & 1; }
 
 enum ProbeMode : int {
   kProbeStorage = 1,
   kProbePipe = 2,
+  kProbeOpenWatch = 4,
+  kProbeOpenDump = 8,
 };
 
 using ProbeValue = std::array<uint32_t, 8>;
@@ -69,6 +97,7 @@ class KeyProbe {
   void set_mode(int mode) { mode_ = mode; }
   int mode() const { return mode_; }
   void record(int storage, int unit, int entry, const uint32_t* value);
+  void record_part(int storage, int unit, int entry, const uint32_t* value);
 
   std::map<uint64_t, ProbeFrame> frames;
 
