@@ -41,6 +41,7 @@ TB_SRCS     := $(DV_DIR)/tb/tb_main.cpp \
                $(DV_DIR)/tb/tb_tests_edge.cpp \
                $(DV_DIR)/tb/tb_tests_sys.cpp \
                $(DV_DIR)/tb/tb_tests_zeroize.cpp \
+               $(DV_DIR)/tb/tb_tests_sweep.cpp \
                $(DV_DIR)/tb/tb_probe.cpp
 INCLUDES    := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(DV_DIR)/tests/cases
 
