@@ -7,6 +7,7 @@
 #include <map>
 #include <set>
 #include <string>
+#include <tuple>
 #include <utility>
 #include <vector>
 
@@ -204,6 +205,26 @@ std::vector<Register> registers_of(const ProbeFrame& frame) {
 }
 
 // ============================================================================
+// Salt and IV copies of jobs, GHASH multiplier stages
+// ============================================================================
+
+std::string copy_name(int storage, int unit) {
+  static const char* const kCopies[kJobCopies] = {
+      "packer record table IV",  "packer phase IV",          "packer item IV",
+      "packer stage 2 IV",       "packer stage 2 counter",   "packer stage 3 IV",
+      "packer stage 3 counter",  "packer request counter",   "open input salt",
+      "open input IV",           "open issue queue counter", "open request counter"};
+  static const char* const kStages[6] = {"GHASH operand a", "GHASH operand b", "GHASH partial product 0",
+                                         "GHASH partial product 1", "GHASH partial product 2",
+                                         "GHASH partial product 3"};
+  if (storage == kJobCopy && unit >= 0 && unit < kJobCopies) return kCopies[unit];
+  if (storage == kGhashStage && unit >= 0 && unit < 6) return kStages[unit];
+  return "storage " + std::to_string(storage) + "/" + std::to_string(unit);
+}
+
+constexpr int kCopyWords = 5;  // 160 bits of data in a tagged word
+
+// ============================================================================
 // Checks on one frame
 // ============================================================================
 
@@ -339,6 +360,46 @@ class Reader {
     }
   }
 
+  // Copies tagged with a zeroized context read zero, and no copy holds a word of secret
+  void expect_copies_clear(const ProbeFrame& frame, const std::set<int>& contexts, const std::set<uint32_t>& secret,
+                           const char* when) {
+    int read = 0;
+    for (const auto& entry : frame.words) {
+      const int storage = std::get<0>(entry.first);
+      if (storage != kJobCopy && storage != kGhashStage) continue;
+      ++read;
+      const int unit = std::get<1>(entry.first);
+      const int slot = std::get<2>(entry.first);
+      const ProbeValue& value = entry.second;
+      if (contexts.count(tagged_ctx(value)) && !zero(value, kCopyWords)) {
+        env_.fail("%s: %s %d of context %d (%s) reads %s, expected zero", when, copy_name(storage, unit).c_str(), slot,
+                  tagged_ctx(value), tagged_valid(value) ? "valid" : "not valid",
+                  hex(value.data(), kCopyWords).c_str());
+        continue;
+      }
+      for (int i = 0; i < kCopyWords; ++i) {
+        if (value[i] != 0 && secret.count(value[i])) {
+          env_.fail("%s: %s %d holds 0x%08x, a word of the zeroized key material", when,
+                    copy_name(storage, unit).c_str(), slot, value[i]);
+          break;
+        }
+      }
+    }
+    if (read == 0) env_.fail("%s: the probe read no salt or IV copy and no GHASH stage", when);
+  }
+
+  // Copies tagged with ctx that are not zero, by name
+  std::string copies_held(const ProbeFrame& frame, int ctx) {
+    std::string names;
+    for (const auto& entry : frame.words) {
+      const int storage = std::get<0>(entry.first);
+      if (storage != kJobCopy && storage != kGhashStage) continue;
+      if (tagged_ctx(entry.second) != ctx || zero(entry.second, kCopyWords)) continue;
+      names += (names.empty() ? "" : ", ") + copy_name(storage, std::get<1>(entry.first));
+    }
+    return names.empty() ? "none" : names;
+  }
+
   // Blocks of ctx in the AES pipeline that are valid and not killed. Seal
   // blocks enter on even cycles and open blocks on odd ones, so at any cycle
   // the two streams sit in stages of opposite parity.
@@ -448,7 +509,7 @@ uint64_t zeroize_read(Env& env, KeyProbe& probe, int ctx, int cut_id) {
 
 // Checks of one zeroize at acceptance, at the bound and on the frames between
 void check_zeroize(Env& env, KeyProbe& probe, Slots& slots, int ctx, const std::vector<Material>& material,
-                   bool ready_before, uint64_t accept, const char* what) {
+                   bool ready_before, uint64_t accept, const char* what, bool read_copies) {
   Reader reader(env, probe);
   std::set<uint32_t> secret;
   for (const Material& item : material) {
@@ -479,6 +540,11 @@ void check_zeroize(Env& env, KeyProbe& probe, Slots& slots, int ctx, const std::
   reader.expect_unchanged(*bound, *before, ctx, when);
   reader.expect_registers_clean(*bound, secret, allowed_of(slots, ctx), when);
   reader.expect_lanes_clear(*bound, ctx, when);
+  if (read_copies) {
+    reader.expect_copies_clear(*bound, {ctx}, secret, when);
+    std::printf("zeroize readback: %s, salt, IV and GHASH stage copies of context %d at acceptance: %s\n", what, ctx,
+                reader.copies_held(*at_accept, ctx).c_str());
+  }
 
   // From the cycle after acceptance no block of the context is live in the
   // core, so none reads its round keys after the clear or leaves unkilled
@@ -549,13 +615,11 @@ std::vector<uint8_t> open_record(Env& env, const ade::KeyLoad& key, size_t lengt
   return valid_record(key, key.ctx, length, 0x00, random_bytes(env.rng(), length), 64, seq);
 }
 
-}  // namespace
-
 // ============================================================================
-// Test
+// Zeroize under traffic, in key setup and while idle
 // ============================================================================
 
-TB_TEST(zeroize_readback) {
+void zeroize_readback(Env& env, bool read_copies) {
   const ade::Params& params = env.model().params();
   KeyProbe probe(env);
   Reader reader(env, probe);
@@ -627,7 +691,7 @@ TB_TEST(zeroize_readback) {
                   opening_now ? "in its input" : "past its input");
       if (live == 0) env.fail("traffic: no block of context %d in the AES pipeline at acceptance", busy);
     }
-    check_zeroize(env, probe, slots, busy, {material}, true, accept, "traffic");
+    check_zeroize(env, probe, slots, busy, {material}, true, accept, "traffic", read_copies);
     env.open(kept, open_record(env, loads[3], open_length / 2, 5));
     if (!env.run_until_idle()) return;
   }
@@ -673,7 +737,7 @@ TB_TEST(zeroize_readback) {
         std::printf("zeroize readback: %s, expansion step %u at acceptance\n", what, ((*expansion)[0] >> 26) & 0xf);
       }
     }
-    check_zeroize(env, probe, slots, setup, material, false, accept, what);
+    check_zeroize(env, probe, slots, setup, material, false, accept, what, read_copies);
     if (!env.run_until_idle()) return;
   }
 
@@ -698,7 +762,7 @@ TB_TEST(zeroize_readback) {
       std::printf("zeroize readback: idle, %d blocks of context %d in the AES pipeline at acceptance\n",
                   reader.live_blocks(*frame, kept), kept);
     }
-    check_zeroize(env, probe, slots, idle, {material}, true, accept, "idle");
+    check_zeroize(env, probe, slots, idle, {material}, true, accept, "idle", read_copies);
     if (!env.run_until_idle()) return;
   }
 
@@ -717,11 +781,24 @@ TB_TEST(zeroize_readback) {
   }
   reader.expect_registers_clean(*end, slots.zeroized_words, allowed_of(slots, -1), "at the end");
   for (int ctx : {busy, setup, idle}) reader.expect_lanes_clear(*end, ctx, "at the end");
+  if (read_copies) reader.expect_copies_clear(*end, {busy, setup, idle}, slots.zeroized_words, "at the end");
 
   // The kept context still seals and opens
   env.seal(kept, ade::corpus_text(env.rng()(), 500), 0);
   env.open(kept, open_record(env, loads[3], 300, 31));
   env.run_until_idle();
 }
+
+}  // namespace
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+// Key storage, key registers, lane sets and the AES pipeline
+TB_TEST(zeroize_readback) { zeroize_readback(env, false); }
+
+// The same, and the salt and IV copies of jobs and the GHASH multiplier stages
+TB_TEST(zeroize_job_copies) { zeroize_readback(env, true); }
 
 }  // namespace tb
