@@ -187,6 +187,71 @@ module ade_ghash_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_all_zeroize_valid && ghash_ctl_setup_done |-> setup_ctx_q != ctl_all_zeroize_ctx);
 
+  // ==========================================================================
+  // Power cache output latches
+  // ==========================================================================
+
+  // A latch is stale while it holds a word read from an entry at or before
+  // the zero write into that entry, because a read in the broadcast cycle or
+  // in the cycle of the zero write still returns the old word. The read port
+  // is taken from the RAM itself, so the check sees the read the RAM was
+  // given. The zeroized context is kept for ZEROIZE_CYCLES in a shift
+  // register, which simulates faster than a $past of that depth.
+  logic             latch_read    [   GHASH_LANES];
+  logic [CTX_W-1:0] latch_read_ctx[   GHASH_LANES];
+  logic [BLK_W-1:0] latch_data    [   GHASH_LANES];
+  logic             zap_q;
+  logic [CTX_W-1:0] zap_history_q [ZEROIZE_CYCLES];
+  logic             latch_stale_q [   GHASH_LANES];
+  logic [CTX_W-1:0] latch_ctx_q   [   GHASH_LANES];
+
+  for (genvar index = 0; index < GHASH_LANES; index++) begin : g_latch_port
+    assign latch_read[index]     = g_power[index].u_ram.rd_en;
+    assign latch_read_ctx[index] = g_power[index].u_ram.rd_addr;
+    assign latch_data[index]     = g_power[index].u_ram.rd_data;
+  end
+
+  function automatic logic doomed(logic [CTX_W-1:0] ctx);
+    return (ctl_all_zeroize_valid && ctl_all_zeroize_ctx == ctx) || (zap_q && zap_history_q[0] == ctx);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zap_q <= 1'b0;
+      for (int i = 0; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= '0;
+      for (int index = 0; index < GHASH_LANES; index++) begin
+        latch_stale_q[index] <= 1'b0;
+        latch_ctx_q[index]   <= '0;
+      end
+    end else begin
+      zap_q            <= ctl_all_zeroize_valid;
+      zap_history_q[0] <= ctl_all_zeroize_ctx;
+      for (int i = 1; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= zap_history_q[i-1];
+      for (int index = 0; index < GHASH_LANES; index++) begin
+        if (latch_read[index]) begin
+          latch_ctx_q[index]   <= latch_read_ctx[index];
+          latch_stale_q[index] <= doomed(latch_read_ctx[index]);
+        end else if (ctl_all_zeroize_valid && latch_ctx_q[index] == ctl_all_zeroize_ctx) begin
+          latch_stale_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Within ZEROIZE_CYCLES of the broadcast no latch holds a word of the
+  // zeroized entry that was read before its zero write
+  for (genvar index = 0; index < GHASH_LANES; index++) begin : g_latch
+    a_latch_flushed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_all_zeroize_valid |-> ##ZEROIZE_CYCLES
+        !(latch_stale_q[index] && latch_ctx_q[index] == zap_history_q[ZEROIZE_CYCLES-1] &&
+          latch_data[index] != '0));
+  end
+
+  // ==========================================================================
+  // Operand registers
+  // ==========================================================================
+
   // The operand registers, the power read register among them, hold data
   // only for a block being hashed.
   a_power_empty_slot :
