@@ -70,11 +70,15 @@ that none exists yet. The findings are listed in the following table.
      - All such registers are reset to zero and cleared at job end, on
        zeroize and on abort, within ZEROIZE_CYCLES. Empty slots load zero into
        the round-key read registers.
-     - ``zeroize_stages``, ``zeroize_key_setup``, ``keys_unreadable`` and
-       ``zeroize_readback`` (make test); clear-on-zeroize assertions in
-       ade_aes_chk and ade_ghash_chk. ``zeroize_readback`` zeroizes under
-       traffic, in key setup and while idle, and reads every key register and
-       cache through the testbench at acceptance + ZEROIZE_CYCLES.
+     - ``zeroize_stages``, ``zeroize_key_setup``, ``keys_unreadable``,
+       ``zeroize_readback`` and ``zeroize_job_copies`` (make test);
+       clear-on-zeroize and latch flush assertions in ade_aes_chk and
+       ade_ghash_chk. ``zeroize_readback`` zeroizes under traffic, in key
+       setup and while idle, and reads every key register and cache through
+       the testbench at acceptance + ZEROIZE_CYCLES. ``zeroize_job_copies``
+       also reads the salt and IV copies of jobs in the packer and the open
+       input and the GHASH multiplier stages, and fails on IV copies left in
+       the packer (known issues, section 3).
    * - DR-07
      - high
      - Sixteen-byte matches ending at a window boundary needed two reads per
@@ -137,7 +141,13 @@ that none exists yet. The findings are listed in the following table.
      - An early tlast on open_in after decryption began left unverified
        plaintext in the open buffer.
      - Every open failure after plaintext was written gets the zero sweep.
-     - ``framing_open_beats`` (make test); sweep cases of the open buffer checker. No test reads the swept buffer from the ports.
+     - ``framing_open_beats``, ``open_sweep_written`` and
+       ``open_sweep_readback`` (make test); sweep cases of the open buffer
+       checker. The two sweep tests read both buffers through the testbench
+       probe at every allocation. Every word a failed record wrote reads zero
+       before the next record, and the words it did not write keep older
+       plaintext, so ``open_sweep_readback`` fails (known issues, section 3).
+       The specification sets no bound on the sweep.
    * - DR-16
      - medium
      - With one shared job FIFO, a full seal queue blocked the opens behind a

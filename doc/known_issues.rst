@@ -17,6 +17,13 @@ following table. The test runner reports each of them as an expected failure.
    * - perf_seal_random_g4096
      - Measures the seal throughput target on random 16 KiB records at a
        granule of 4,096 bytes and misses it (section 2).
+   * - open_sweep_readback
+     - Finds plaintext of earlier records in the open buffer of a failed
+       record when the buffer is allocated again, in the words that the
+       failed record did not write (section 3, Open buffer residue).
+   * - zeroize_job_copies
+     - Finds the IV of a zeroized context in the packer at acceptance +
+       ZEROIZE_CYCLES (section 3, Packer IV after zeroize).
 
 2 Missed Targets
 ================
@@ -90,24 +97,49 @@ the design, and are not fixed. Each has its reason.
        output latches, both power caches and their latches, the GHASH
        operand register, the key expansion, hash-subkey and power setup
        registers, the context salt and state, and the tag masks and
-       accumulators of the lane sets. The salt and IV copies of jobs in the
-       packer and the open buffer, the GHASH multiplier stages and the round
-       states of killed blocks are not read, because the probe covers the
-       key and hash-key storage and the context table only. It does not
-       run on the gate-level netlist, because it reads storage by its RTL
-       name. A zeroize in the exact cycle of a dispatch is not timed from the
-       ports.
-   * - Latch flush not asserted
-     - The AES and GHASH checkers assert the zero write into a zeroized
-       cache entry, but not the flush read that clears the macro output
-       latches after it. With the flush read taken out of a copy of
-       ade_aes_rkey or ade_ghash, only ``zeroize_readback`` failed, and
-       ``zeroize_stages``, ``zeroize_key_setup`` and ``zeroize_in_flight``
-       passed.
-   * - Swept buffer not read back
-     - No top-level test reads the open buffer after a zero sweep, because no
-       port shows it. The open buffer checker asserts that the sweep ends
-       before the buffer is used again.
+       accumulators of the lane sets. ``zeroize_job_copies`` runs the same
+       traffic and also reads the IV copies of jobs in the packer (record
+       table, phase, item, both issue stages with their counters and the
+       request), the salt, IV, issue queue counters and request of the open
+       input, and the GHASH multiplier operands and partial products. The
+       job copies in the dispatch registers of ade_ctl and in the compressor
+       intake, and the round states of killed blocks, are not read. Neither
+       test runs on the gate-level netlist, because both read storage by its
+       RTL name. A zeroize in the exact cycle of a dispatch is not timed from
+       the ports.
+   * - Packer IV after zeroize
+     - The packer clears the IV of a zeroized context only in valid record
+       slots, in the phase register and in items that pass the issue stages
+       in the broadcast cycle. A freed record slot, the item register of the
+       schedule and the issue stage registers load only when a new item
+       arrives, so they keep the IV of the context's last record, which
+       carries its salt, until the next record overwrites them.
+       ``zeroize_job_copies`` reads such an IV at acceptance + ZEROIZE_CYCLES
+       on both builds.
+   * - Latch flush checked in simulation only
+     - The AES and GHASH checkers assert that no cache output latch holds a
+       word of a zeroized entry, read before its zero write, at
+       ZEROIZE_CYCLES after the broadcast (``a_latch_flushed``). With the
+       flush read taken out of a copy of ade_aes_rkey, the assertion failed
+       in ``zeroize_stages`` and ``zeroize_readback``. With it taken out of a
+       copy of ade_ghash, it failed in ``zeroize_stages``,
+       ``zeroize_readback`` and ``zeroize_in_flight``. The assertion is not
+       part of a formal proof.
+   * - Open buffer residue
+     - The zero sweep of a failed open clears the words written for that
+       record and no others. ``open_sweep_written`` and
+       ``open_sweep_readback`` read both open buffers through the testbench
+       probe whenever a buffer is allocated, after early ``tlast`` at every
+       beat of a 200-byte record and at a spread of beats of a 4,000-byte
+       record (960 bytes at the min build), late ``tlast`` and a wrong tag.
+       Every word that the failed record wrote reads zero, and the other
+       buffer keeps its record. The words that the failed record did not
+       write still hold plaintext of earlier records. Because both buffers
+       serve every context, such words can belong to another context or to a
+       context zeroized since. The specification
+       sets no bound on the sweep, so the tests check the buffer before its
+       next allocation and measure no sweep time. The last word written
+       also stays in the write register of ade_obuf_wr, which is not read.
    * - Combinational job_ready
      - ``job_ready`` depends on ``job_op`` through a two-way multiplexer, so
        the job port has a path from an input to an output.
