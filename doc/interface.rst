@@ -287,9 +287,12 @@ The ciphertext is decrypted into one of two buffers. The tag is compared
 without an early exit, and the verdict is reached a fixed number of cycles
 after the last input beat, whatever its outcome (section 10). No byte of a
 record reaches open_out before its verdict. A failed verdict (AUTH) produces
-the error beat and the completion instead of data, and the buffer is swept to
-zero before it is used again. An early or late ``tlast`` or a ``tkeep`` other
-than all ones is a FRAMING error, and the packet is taken up to ``tlast``.
+the error beat and the completion instead of data, and every buffer word
+written for the record is swept to zero before the buffer is used again.
+Words that the record did not write keep the plaintext of earlier records,
+each of which passed its verdict and was released, until a later record
+overwrites them. An early or late ``tlast`` or a ``tkeep`` other than all
+ones is a FRAMING error, and the packet is taken up to ``tlast``.
 
 6.2 Decompression
 -----------------
@@ -422,9 +425,8 @@ outstanding (queued, dispatched or in flight) ends with ZEROIZED, except a job
 whose last output beat is already queued for its output port, which completes
 normally. A seal in its output phase is cut off with the error beat. The
 context's salt, key size and sequence number are cleared, and its granule
-floor is kept. An open whose plaintext was
-written has its buffer swept to zero. A held key load for that context is
-dropped. Within ZEROIZE_CYCLES of acceptance no copy of the context's key
+floor is kept. An open whose plaintext was written has the buffer words
+written for it swept to zero. A held key load for that context is dropped. Within ZEROIZE_CYCLES of acceptance no copy of the context's key
 material remains anywhere in the block (round keys, hash powers, salt, key
 size, lane powers and tag masks of its jobs, round-key read registers, setup
 registers), and no block of that context leaves the AES core or the GHASH

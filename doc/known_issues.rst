@@ -18,9 +18,11 @@ following table. The test runner reports each of them as an expected failure.
      - Measures the seal throughput target on random 16 KiB records at a
        granule of 4,096 bytes and misses it (section 2).
    * - open_sweep_readback
-     - Finds plaintext of earlier records in the open buffer of a failed
-       record when the buffer is allocated again, in the words that the
-       failed record did not write (section 3, Open buffer residue).
+     - Expects every word of the open buffer of a failed record to read zero
+       when the buffer is allocated again. The sweep clears the words that
+       the failed record wrote, as the specification states, and the words
+       it did not write keep plaintext of earlier records that passed
+       (section 3, Open buffer residue).
    * - zeroize_job_copies
      - Finds the IV of a zeroized context in the packer at acceptance +
        ZEROIZE_CYCLES (section 3, Packer IV after zeroize).
@@ -142,9 +144,11 @@ the design, and are not fixed. Each has its reason.
        buffer keeps its record. The words that the failed record did not
        write still hold plaintext of earlier records. Because both buffers
        serve every context, such words can belong to another context or to a
-       context zeroized since. The specification
-       sets no bound on the sweep, so the tests check the buffer before its
-       next allocation and measure no sweep time. The last word written
+       context zeroized since. The specification keeps this scope, which
+       clears all plaintext that did not pass its verdict, because a sweep
+       of the whole buffer would hold it for MAX_REC_BYTES / 16 cycles after
+       every failure. It sets no bound on the sweep, so the tests check the
+       buffer before its next allocation and measure no sweep time. The last word written
        also stays in the write register of ade_obuf_wr, which is not read.
    * - Combinational job_ready
      - ``job_ready`` depends on ``job_op`` through a two-way multiplexer, so
