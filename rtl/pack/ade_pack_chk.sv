@@ -11,16 +11,18 @@ module ade_pack_chk
     input logic clk,
     input logic rst_n,
 
-    input logic            ctl_all_seal_slot,
-    input logic            lz4c_pack_start_valid,
-    input seal_job_t       lz4c_pack_start_job,
-    input logic            lz4c_pack_start_buf,
-    input logic            lz4c_pack_seq_valid,
-    input logic            pack_lz4c_seq_ready,
-    input logic      [4:0] lz4c_pack_lit_avail,
-    input logic      [4:0] pack_lz4c_lit_pop,
-    input logic            pack_lz4c_hist_free,
-    input logic            pack_lz4c_hist_free_buf,
+    input logic                  ctl_all_seal_slot,
+    input logic                  ctl_all_zeroize_valid,
+    input logic      [CTX_W-1:0] ctl_all_zeroize_ctx,
+    input logic                  lz4c_pack_start_valid,
+    input seal_job_t             lz4c_pack_start_job,
+    input logic                  lz4c_pack_start_buf,
+    input logic                  lz4c_pack_seq_valid,
+    input logic                  pack_lz4c_seq_ready,
+    input logic      [      4:0] lz4c_pack_lit_avail,
+    input logic      [      4:0] pack_lz4c_lit_pop,
+    input logic                  pack_lz4c_hist_free,
+    input logic                  pack_lz4c_hist_free_buf,
 
     input logic     pack_aes_req_valid,
     input aes_req_t pack_aes_req,
@@ -298,6 +300,55 @@ module ade_pack_chk
     pack_ctl_cpl_valid |-> (pack_ctl_cpl.op == OP_SEAL) &&
       ((pack_ctl_cpl.err == ERR_OK) == (pack_ctl_cpl.len != '0))
   );
+
+  // ==========================================================================
+  // IV copies after zeroize
+  // ==========================================================================
+
+  // Every register of the packer that holds an IV or a counter made from it,
+  // with the context it carries. A register never written reads x in a
+  // four-state simulator, so only a known non-zero value counts as a copy.
+  localparam int IV_COPIES = REC_SLOTS + 7;
+
+  logic [CTX_W-1:0] copy_ctx     [     IV_COPIES];
+  logic             copy_held    [     IV_COPIES];
+  logic [CTX_W-1:0] zap_history_q[ZEROIZE_CYCLES];
+
+  for (genvar i = 0; i < REC_SLOTS; i++) begin : g_slot_copy
+    assign copy_ctx[i]  = u_sched.tbl_q[i].job.ctx;
+    assign copy_held[i] = (u_sched.tbl_q[i].job.iv != '0) === 1'b1;
+  end
+
+  assign copy_ctx[REC_SLOTS]    = u_sched.cur_ctx_q;
+  assign copy_held[REC_SLOTS]   = (u_sched.cur_iv_q != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+1]  = u_sched.item_q.ctx;
+  assign copy_held[REC_SLOTS+1] = (u_sched.item_q.iv != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+2]  = u_issue.s2_q.ctx;
+  assign copy_held[REC_SLOTS+2] = (u_issue.s2_q.iv != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+3]  = u_issue.s2_q.ctx;
+  assign copy_held[REC_SLOTS+3] = (u_issue.s2_ctr_q != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+4]  = u_issue.s3_q.ctx;
+  assign copy_held[REC_SLOTS+4] = (u_issue.s3_q.iv != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+5]  = u_issue.s3_q.ctx;
+  assign copy_held[REC_SLOTS+5] = (u_issue.s3_ctr_q != '0) === 1'b1;
+  assign copy_ctx[REC_SLOTS+6]  = u_issue.req_q.side.ctx;
+  assign copy_held[REC_SLOTS+6] = (u_issue.req_q.ctr != '0) === 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= '0;
+    end else begin
+      zap_history_q[0] <= ctl_all_zeroize_ctx;
+      for (int i = 1; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= zap_history_q[i-1];
+    end
+  end
+
+  for (genvar i = 0; i < IV_COPIES; i++) begin : g_iv_copy
+    a_iv_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_all_zeroize_valid |-> ##ZEROIZE_CYCLES
+        !(copy_held[i] && copy_ctx[i] == zap_history_q[ZEROIZE_CYCLES-1]));
+  end
 
 endmodule
 

@@ -111,6 +111,9 @@ module ade_pack_issue
     if (item_valid) begin
       s2_q     <= scrub(item, s1_hit);
       s2_ctr_q <= s1_hit ? '0 : ctr_d;
+    end else if (s2_hit) begin
+      s2_q.iv  <= '0;
+      s2_ctr_q <= '0;
     end
   end
 
@@ -143,6 +146,9 @@ module ade_pack_issue
     if (s2_valid_q) begin
       s3_q     <= scrub(s2_q, s2_hit);
       s3_ctr_q <= s2_hit ? '0 : s2_ctr_q;
+    end else if (s3_hit) begin
+      s3_q.iv  <= '0;
+      s3_ctr_q <= '0;
     end
   end
 
@@ -211,6 +217,8 @@ module ade_pack_issue
       req_q.side.last <= (s3_q.kind == ITEM_LEN);
       req_q.ctr       <= s3_hit ? '0 : s3_ctr_q;
       req_q.data      <= s3_hit ? '0 : block_d;
+    end else if (zero_match(zeroize_valid, zeroize_ctx, req_q.side.ctx)) begin
+      req_q.ctr <= '0;
     end
   end
 

@@ -142,12 +142,17 @@ module ade_pack_sched
         tbl_q[i].compressed <= 1'b0;
         tbl_q[i].lz4_len    <= '0;
         tbl_q[i].killed     <= zero_match(zeroize_valid, zeroize_ctx, lz4c_pack_start_job.ctx);
-        if (zero_match(zeroize_valid, zeroize_ctx, lz4c_pack_start_job.ctx)) begin
+        // A failed job never sends its J0. Its IV is dropped too, because a job
+        // zeroized while held in the compressor starts after the broadcast.
+        if (!start_good || zero_match(zeroize_valid, zeroize_ctx, lz4c_pack_start_job.ctx)) begin
           tbl_q[i].job.iv <= '0;
         end
-      end else if (tbl_valid_q[i] && zero_match(zeroize_valid, zeroize_ctx, tbl_q[i].job.ctx)) begin
-        tbl_q[i].killed <= 1'b1;
+      end else if (zero_match(zeroize_valid, zeroize_ctx, tbl_q[i].job.ctx)) begin
+        // Freed slots too, because their IV still carries the salt
         tbl_q[i].job.iv <= '0;
+        if (tbl_valid_q[i]) begin
+          tbl_q[i].killed <= 1'b1;
+        end
       end
       if (lz4c_pack_end_valid && (end_ptr_q == REC_ID_W'(i))) begin
         tbl_q[i].ended      <= 1'b1;
@@ -415,6 +420,7 @@ module ade_pack_sched
       if (cur_killed) begin
         item_en   = room;
         end_phase = room;
+        item_d.iv = '0;
       end else begin
         case (next_q)
           NEXT_HDR: begin
@@ -553,6 +559,8 @@ module ade_pack_sched
   always_ff @(posedge clk) begin
     if (item_en) begin
       item_q <= item_d;
+    end else if (zero_match(zeroize_valid, zeroize_ctx, item_q.ctx)) begin
+      item_q.iv <= '0;
     end
     if (free_hist) begin
       hist_free_buf_q <= free_hist_buf;
