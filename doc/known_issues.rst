@@ -21,9 +21,6 @@ following table. The test runner reports each of them as an expected failure.
      - Finds plaintext of earlier records in the open buffer of a failed
        record when the buffer is allocated again, in the words that the
        failed record did not write (section 3, Open buffer residue).
-   * - zeroize_job_copies
-     - Finds the IV of a zeroized context in the packer at acceptance +
-       ZEROIZE_CYCLES (section 3, Packer IV after zeroize).
 
 2 Missed Targets
 ================
@@ -113,15 +110,6 @@ the design, and are not fixed. Each has its reason.
        test runs on the gate-level netlist, because both read storage by its
        RTL name. A zeroize in the exact cycle of a dispatch is not timed from
        the ports.
-   * - Packer IV after zeroize
-     - The packer clears the IV of a zeroized context only in valid record
-       slots, in the phase register and in items that pass the issue stages
-       in the broadcast cycle. A freed record slot, the item register of the
-       schedule and the issue stage registers load only when a new item
-       arrives, so they keep the IV of the context's last record, which
-       carries its salt, until the next record overwrites them.
-       ``zeroize_job_copies`` reads such an IV at acceptance + ZEROIZE_CYCLES
-       on both builds.
    * - Latch flush checked in simulation only
      - The AES and GHASH checkers assert that no cache output latch holds a
        word of a zeroized entry, read before its zero write, at
