@@ -77,8 +77,9 @@ that none exists yet. The findings are listed in the following table.
        setup and while idle, and reads every key register and cache through
        the testbench at acceptance + ZEROIZE_CYCLES. ``zeroize_job_copies``
        also reads the salt and IV copies of jobs in the packer and the open
-       input and the GHASH multiplier stages, and fails on IV copies left in
-       the packer (known issues, section 3).
+       input and the GHASH multiplier stages. It found IV copies left in
+       freed packer registers, which are now cleared on zeroize
+       (``a_iv_cleared`` in ade_pack_chk).
    * - DR-07
      - high
      - Sixteen-byte matches ending at a window boundary needed two reads per
