@@ -279,6 +279,7 @@ module ade_ctl
   logic      seal_in_range;
   err_e      seal_err;
   seal_job_t seal_job;
+  logic      seal_iv_clear;
   seal_job_t seal_job_q;
   logic      seal_job_valid_q;
   logic      seal_out_kill;
@@ -316,6 +317,8 @@ module ade_ctl
                      (!seal_job_valid_q || lz4c_ctl_job_ready);
   assign seal_take = seal_pop && (seal_err == ERR_OK);
 
+  assign seal_iv_clear = zeroize_valid && (seal_job_q.ctx == zeroize_ctx);
+
   // A zeroize of the waiting job's context turns it into a ZEROIZED job
   assign seal_out_kill = seal_job_valid_q && zeroize_valid &&
                          (seal_job_q.ctx == zeroize_ctx) && (seal_job_q.err == ERR_OK);
@@ -336,6 +339,10 @@ module ade_ctl
         seal_job_valid_q <= 1'b0;
       end
       if (seal_pop || seal_out_kill) seal_job_q <= seal_pop ? seal_job : ctl_lz4c_job;
+
+      // The IV carries the context's salt, so a zeroize clears it also in a
+      // job that the compressor has already taken.
+      if (!seal_pop && seal_iv_clear) seal_job_q.iv <= '0;
     end
   end
 

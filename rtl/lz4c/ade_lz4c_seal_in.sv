@@ -143,13 +143,17 @@ module ade_lz4c_seal_in
     end
   end
 
-  // A zeroize of the job's context turns a clean job into a ZEROIZED one.
+  // A zeroize of the job's context turns a clean job into a ZEROIZED one. It
+  // also clears the IV of a job that has already started, because the IV
+  // carries the context's salt.
   always_ff @(posedge clk) begin
     if (take_job) begin
       held_job_q <= ctl_lz4c_job;
       if (zeroize_job_in && (ctl_lz4c_job.err == ERR_OK)) held_job_q.err <= ERR_ZEROIZED;
-    end else if (held_valid_q && held_zeroize && (held_job_q.err == ERR_OK)) begin
-      held_job_q.err <= ERR_ZEROIZED;
+      if (zeroize_job_in) held_job_q.iv <= '0;
+    end else if (held_zeroize) begin
+      if (held_valid_q && (held_job_q.err == ERR_OK)) held_job_q.err <= ERR_ZEROIZED;
+      held_job_q.iv <= '0;
     end
   end
 
