@@ -47,10 +47,8 @@ void Model::zeroize(int ctx) {
   if (ctx < 0 || ctx >= params_.num_ctx) return;
   Context& context = contexts_[ctx];
   const int granule = context.granule_floor;
-  const uint64_t seq = context.seq;
   context = Context{};
   context.granule_floor = granule;
-  context.seq = seq;
 }
 
 void Model::set_granule_floor(int ctx, int granule) {
