@@ -37,7 +37,8 @@ TB_SRCS     := $(DV_DIR)/tb/tb_main.cpp \
                $(DV_DIR)/tb/tb_tests_perf.cpp \
                $(DV_DIR)/tb/tb_tests_param.cpp \
                $(DV_DIR)/tb/tb_tests_edge.cpp \
-               $(DV_DIR)/tb/tb_tests_sys.cpp
+               $(DV_DIR)/tb/tb_tests_sys.cpp \
+               $(DV_DIR)/tb/tb_tests_invariant.cpp
 INCLUDES    := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(DV_DIR)/tests/cases
 
 CXXFLAGS_TB := -O2 -std=c++17 $(INCLUDES) $(BUILD_DEFS)
