@@ -164,7 +164,10 @@ TB_TEST(seal_sizes_g4096) { seal_sizes(env, 3); }
 // Both directions at once on several contexts, opens built by a second model
 TB_TEST(mixed_traffic) {
   ade::Model shadow(env.model().params());
-  const int contexts[] = {0, 9, 17, 63};
+  // Contexts and lengths fold into the build, so the smallest one runs it too
+  const int num_ctx = env.model().params().num_ctx;
+  const size_t max = static_cast<size_t>(env.model().params().max_record);
+  const int contexts[] = {0, 9 % num_ctx, 17 % num_ctx, 63 % num_ctx};
   for (int ctx : contexts) {
     const ade::KeyLoad load = random_key(env, ctx, ctx & 1);
     env.load_key(load);
@@ -173,7 +176,7 @@ TB_TEST(mixed_traffic) {
   std::vector<std::pair<int, int>> ids;
   for (int i = 0; i < 48; ++i) {
     const int ctx = contexts[env.rng()() % 4];
-    const size_t length = (i % 8 == 0) ? env.rng()() % 16385 : env.rng()() % 2048;
+    const size_t length = (i % 8 == 0) ? env.rng()() % (max + 1) : env.rng()() % std::min<size_t>(2048, max + 1);
     const auto data = make_data(env.rng(), i, length);
     const int granule = static_cast<int>(env.rng()() % 4);
     if (i & 1) {

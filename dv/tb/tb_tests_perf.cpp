@@ -172,7 +172,10 @@ TB_TEST(perf_ratio) {
 namespace {
 
 void soak(Env& env, int jobs) {
-  const int contexts[] = {1, 8, 27, 40, 63};
+  // Contexts and lengths fold into the build, so the smallest one runs it too
+  const int num_ctx = env.model().params().num_ctx;
+  const size_t max = static_cast<size_t>(env.model().params().max_record);
+  const int contexts[] = {1, 8 % num_ctx, 27 % num_ctx, 40 % num_ctx, 63 % num_ctx};
   ade::Model shadow(env.model().params());
   std::map<int, ade::KeyLoad> keys;
   for (int ctx : contexts) {
@@ -186,7 +189,7 @@ void soak(Env& env, int jobs) {
   for (int i = 0; i < jobs; ++i) {
     const int ctx = contexts[env.rng()() % 5];
     const uint64_t pick = env.rng()() % 100;
-    size_t length = env.rng()() % 4 == 0 ? env.rng()() % 16385 : env.rng()() % 1200;
+    size_t length = env.rng()() % 4 == 0 ? env.rng()() % (max + 1) : env.rng()() % std::min<size_t>(1200, max + 1);
     const auto data = make_data(env.rng(), static_cast<int>(env.rng()() % 6), length);
     const int granule = static_cast<int>(env.rng()() % 4);
     if (pick < 45) {
