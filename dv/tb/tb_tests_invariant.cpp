@@ -121,6 +121,76 @@ TB_TEST(open_release_gate) {
 }
 
 // ============================================================================
+// Arbitrary byte strings on open_in
+// ============================================================================
+
+// Random packets, broken headers and cut or padded records, each under a job
+// length that may or may not match, must each end in data or an error beat
+TB_TEST(open_any_bytes) {
+  const ade::Params& params = env.model().params();
+  const int sealed_max = params.bucket_max() + 32;
+  const int ctx = 4 % params.num_ctx;
+  ade::Model shadow(params);
+  const ade::KeyLoad key = random_key(env, ctx, true);
+  env.load_key(key);
+  shadow.key_load(key);
+  env.in_valid_probability = 0.85;
+  env.out_ready_probability = 0.6;
+  std::mt19937_64& rng = env.rng();
+
+  int kinds[4] = {};
+  for (int i = 0; i < 200; ++i) {
+    const int kind = static_cast<int>(rng() % 4);
+    ++kinds[kind];
+    std::vector<uint8_t> packet;
+    int sealed = 0;
+
+    // Random bytes, or a header that passes followed by random bytes
+    if (kind <= 1) {
+      const int code = 1 + static_cast<int>(rng() % 8);
+      sealed = code * 64 + 32;
+      packet = random_bytes(rng, rng() % 3 == 0 ? rng() % 48 : static_cast<size_t>(sealed));
+      if (kind == 1 && packet.size() >= 16) {
+        packet[0] = 0x01;
+        packet[1] = static_cast<uint8_t>(ctx);
+        packet[2] = static_cast<uint8_t>(code);
+        packet[3] = 0;
+        std::fill(packet.begin() + 4, packet.begin() + 8, 0);
+      }
+    }
+
+    // Records of the key, cut, padded or with a header byte changed
+    if (kind >= 2) {
+      const size_t length = rng() % 600;
+      packet = shadow.seal(make_seal_job(ctx, length, static_cast<int>(rng() % 3)),
+                           make_packet(make_data(rng, static_cast<int>(rng() % 6), length)))
+                   .bytes;
+      sealed = static_cast<int>(packet.size());
+      if (kind == 2) {
+        if (rng() & 1) {
+          packet.resize(rng() % packet.size());
+        } else {
+          const auto tail = random_bytes(rng, 1 + rng() % 24);
+          packet.insert(packet.end(), tail.begin(), tail.end());
+        }
+      } else {
+        packet[rng() % 16] ^= static_cast<uint8_t>(1u << (rng() % 8));
+      }
+    }
+
+    // Job lengths that do not match the packet, or fail dispatch
+    const int pick = static_cast<int>(rng() % 8);
+    if (pick == 0) sealed = static_cast<int>(rng() % (sealed_max + 200));
+    if (pick == 1) sealed = sealed_max + 64;
+    if (pick == 2) sealed = static_cast<int>(packet.size());
+    env.submit(make_open_job(ctx, static_cast<size_t>(std::min(sealed, 0xffff))), make_packet(packet));
+  }
+  std::printf("bytes: random %d, header and random %d, cut or padded %d, header bit %d\n", kinds[0], kinds[1],
+              kinds[2], kinds[3]);
+  env.run_until_idle(50000000);
+}
+
+// ============================================================================
 // Sequence numbers across failures, reloads and the wrap
 // ============================================================================
 
