@@ -98,7 +98,7 @@ TB_TEST(open_release_gate) {
               kinds[0] + kinds[1], kinds[2], kinds[3], kinds[4], kinds[5]);
   if (!env.run_until_idle(50000000)) return;
 
-  // Bounds of section 10, reached only when the record is opened alone
+  // Verdict bounds, reached exactly only by a record opened alone
   long least[10];
   std::fill(std::begin(least), std::end(least), -1);
   for (const Entry& entry : entries) {
