@@ -8,6 +8,8 @@ module ade_pack_formal
 #(
   // Every record full size at granule 64, beats back to back, no errors
   parameter bit FULL_SIZE = 1'b0,
+  // Full-size records as above, each with one fixed sequence pattern
+  parameter bit PATTERN   = 1'b0,
   // Covers of the staging reads in place of the assertions
   parameter bit REACH     = 1'b0
 )
@@ -32,7 +34,7 @@ module ade_pack_formal
 
   localparam int COUNT_W = REC_LEN_W + 4;
 
-  // Choices, fixed for the full-size and reach runs
+  // Choices, fixed for the full-size, pattern and reach runs
   logic                 fixed;
   logic                 offer;
   logic [REC_LEN_W-1:0] offer_len;
@@ -45,17 +47,21 @@ module ade_pack_formal
   logic [REC_LEN_W-1:0] seq_match;
 
   // A reach run takes records of 16 bytes, each one sequence of an 8-byte
-  // match and a final literal run.
-  assign fixed         = FULL_SIZE || REACH;
+  // match and a final literal run. A pattern run sends a sequence of four
+  // literals and a 4-byte match as soon as the compressor model allows, so
+  // every input of the run is fixed. Each record then packs to 114 bytes
+  // and reads all eight staging words.
+  assign fixed         = FULL_SIZE || PATTERN || REACH;
   assign offer         = fixed || any_offer;
-  assign offer_len     = FULL_SIZE ? REC_LEN_W'(MAX_REC_BYTES) : REACH ? REC_LEN_W'(16) : any_len;
+  assign offer_len     = (FULL_SIZE || PATTERN) ? REC_LEN_W'(MAX_REC_BYTES) :
+                         REACH ? REC_LEN_W'(16) : any_len;
   assign offer_gran    = fixed ? GRAN_64 : any_gran;
   assign offer_error   = !fixed && any_error;
   assign offer_framing = !fixed && any_framing;
   assign beat_offer    = fixed || any_beat;
-  assign seq_push      = REACH || any_push;
-  assign seq_lit       = REACH ? '0 : any_lit;
-  assign seq_match     = REACH ? REC_LEN_W'(8) : any_match;
+  assign seq_push      = PATTERN || REACH || any_push;
+  assign seq_lit       = PATTERN ? REC_LEN_W'(4) : REACH ? '0 : any_lit;
+  assign seq_match     = PATTERN ? REC_LEN_W'(4) : REACH ? REC_LEN_W'(8) : any_match;
 
   // ==========================================================================
   // Reset and slots
@@ -422,6 +428,18 @@ module ade_pack_formal
     end
   end
 
+  // Step count and the last staging read of the second record
+  localparam int PATTERN_LAST_READ = 87;
+
+  logic [6:0] step_q      = '0;
+  logic       last_read_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    step_q      <= (step_q == 7'h7F) ? step_q : step_q + 7'd1;
+    last_read_q <= last_read_q || (u_pack.stage_rd_en && (u_pack.stage_rd_rec == REC_ID_W'(1)) &&
+                                   (u_pack.stage_rd_word == WORD_W'(STAGE_DEPTH - 1)));
+  end
+
   if (!REACH) begin : g_assert
     always_ff @(posedge clk) begin
       if (rst_n) begin
@@ -432,6 +450,14 @@ module ade_pack_formal
                   word_done_q[u_pack.stage_rd_buf])));
         assert (!seq_valid || seq_ready);
         assert (lit_pop <= lit_avail);
+      end
+    end
+
+    // Every input of a pattern run is fixed, so reaching the read shows the
+    // staging read assertion is not vacuous there.
+    if (PATTERN) begin : g_reached
+      always_ff @(posedge clk) begin
+        assert ((step_q <= 7'(PATTERN_LAST_READ)) || last_read_q);
       end
     end
   end
