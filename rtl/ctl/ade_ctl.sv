@@ -325,7 +325,10 @@ module ade_ctl
 
   always_comb begin
     ctl_lz4c_job = seal_job_q;
-    if (seal_out_kill) ctl_lz4c_job.err = ERR_ZEROIZED;
+    if (seal_out_kill) begin
+      ctl_lz4c_job.err = ERR_ZEROIZED;
+      ctl_lz4c_job.iv  = '0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -278,11 +278,13 @@ module ade_ctl_chk
   // Handshake stability
   // ==========================================================================
 
-  // Only the error code of a waiting job may change, and only to ZEROIZED
+  // Only the error code of a waiting job may change, and only to ZEROIZED. A
+  // seal job's IV may then also clear.
   function automatic seal_job_t seal_fields(seal_job_t job);
     seal_job_t fields;
     fields     = job;
     fields.err = ERR_OK;
+    fields.iv  = '0;
     return fields;
   endfunction
 
@@ -300,7 +302,9 @@ module ade_ctl_chk
       seal_fields(ctl_lz4c_job)
   ) && ($stable(
       ctl_lz4c_job.err
-  ) || (ctl_lz4c_job.err == ERR_ZEROIZED)));
+  ) || (ctl_lz4c_job.err == ERR_ZEROIZED)) && ($stable(
+      ctl_lz4c_job.iv
+  ) || ((ctl_lz4c_job.err == ERR_ZEROIZED) && (ctl_lz4c_job.iv == '0))));
 
   a_open_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
