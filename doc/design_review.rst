@@ -76,10 +76,11 @@ that none exists yet. The findings are listed in the following table.
        ade_ghash_chk. ``zeroize_readback`` zeroizes under traffic, in key
        setup and while idle, and reads every key register and cache through
        the testbench at acceptance + ZEROIZE_CYCLES. ``zeroize_job_copies``
-       also reads the salt and IV copies of jobs in the packer and the open
-       input and the GHASH multiplier stages. It found IV copies left in
-       freed packer registers, which are now cleared on zeroize
-       (``a_iv_cleared`` in ade_pack_chk).
+       also reads the salt and IV copies of jobs in the control unit's seal
+       dispatch register, the compressor intake, the packer and the open
+       input, and the GHASH multiplier stages. It found IV copies left in
+       freed packer registers and in the two registers ahead of it, which
+       are now cleared on zeroize (``a_iv_cleared`` in ade_pack_chk).
    * - DR-07
      - high
      - Sixteen-byte matches ending at a window boundary needed two reads per

@@ -60,10 +60,18 @@ the design, and are not fixed. Each has its reason.
    * - Point
      - Reason
    * - Packer bound proof depth
-     - The packer progress proof (formal/pack) is bounded at 33 cycles, which
-       reaches only the first reads of the shortest records. An unbounded run
-       did not finish in 15 minutes. The bound across records is checked in
-       simulation by an assertion in ade_pack_chk and by ``dr01_packer_bound``.
+     - The packer progress proof (formal/pack) is bounded, not proved for
+       every depth, at 128-byte records. It runs 29 steps with any records,
+       which reaches the first reads of the shortest records, and 43 steps
+       with 128-byte records and any sequences, which reaches the first read
+       of the first record. With every input fixed (128-byte records at
+       granule 64 and one sequence pattern) it runs 95 steps, which covers
+       two back-to-back records up to the last staging read of the second at
+       step 87. Induction did not close in two attempts, because the helper
+       invariants on staging buffer ownership and on the formation work held
+       in the sequence banks are not written. The bound across records is
+       checked in simulation by an assertion in ade_pack_chk and by
+       ``dr01_packer_bound``.
    * - Layout at reduced size only
      - Every unit passes layout alone at the min build in one call of
        ``make pnr``, and the open buffer and the compressor also pass at the
@@ -106,18 +114,12 @@ the design, and are not fixed. Each has its reason.
        traffic and also reads the IV copies of jobs in the packer (record
        table, phase, item, both issue stages with their counters and the
        request), the salt, IV, issue queue counters and request of the open
-       input, and the GHASH multiplier operands and partial products. The
-       job copies in the dispatch registers of ade_ctl and in the compressor
-       intake, and the round states of killed blocks, are not read. Neither
+       input, the IV of the seal dispatch register of ade_ctl and of the
+       compressor intake, and the GHASH multiplier operands and partial
+       products. The round states of killed blocks are not read. Neither
        test runs on the gate-level netlist, because both read storage by its
        RTL name. A zeroize in the exact cycle of a dispatch is not timed from
        the ports.
-   * - Compressor intake IV
-     - Found by reading the design, not by a test. The compressor's intake
-       keeps the job it holds, IV included, when it marks that job ZEROIZED,
-       until the next job overwrites it. The IV carries the context's salt,
-       so a salt copy can stay past ZEROIZE_CYCLES, against the
-       specification. No round key or hash power is held there.
    * - Latch flush checked in simulation only
      - The AES and GHASH checkers assert that no cache output latch holds a
        word of a zeroized entry, read before its zero write, at

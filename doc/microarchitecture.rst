@@ -336,12 +336,17 @@ The action of each unit on the broadcast is given in the following table.
 Unit       Action
 =========  ==================================================================
 ade_ctl    Sets the kill bit of every queued job of the context. Turns a job
-           waiting in a dispatch register into ZEROIZED. Drops a held key
-           load of the context and clears the load marks. A job accepted in
-           the pulse cycle is written without a kill bit.
-ade_lz4c   Turns the held job into ZEROIZED if its packet has not started. A
-           record already started runs to its end pulse unchanged.
-ade_pack   Marks the record killed and clears its IV. A killed record before
+           waiting in a dispatch register into ZEROIZED. Clears the IV in
+           the seal dispatch register, whether or not the compressor has
+           taken the job. Drops a held key load of the context and clears
+           the load marks. A job accepted in the pulse cycle is written
+           without a kill bit.
+ade_lz4c   Turns the held job into ZEROIZED if its packet has not started,
+           and clears the IV of the held job in either case. A record
+           already started runs to its end pulse unchanged.
+ade_pack   Marks the record killed and clears its IV, and clears the IV of
+           every record slot, item and issue stage register that holds the
+           context, valid or not. A killed record before
            its phase leaves one error item. In its phase the schedule issues
            one error item and ends the phase. The issue stages drop items of
            the context, and the writer stops pushing its blocks, so the

@@ -295,7 +295,7 @@ Every signal net is routed.
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass
-ade_lz4c    88,131     356    59,145  103,315    0     152.9     38.3   1,001.8     19.2  pass
+ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks, the size after synthesis (macros included), the hold
@@ -306,20 +306,23 @@ um.
 Unit       WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 ade_obuf       1,241.1       163.4      1,426.8       116.1           10,719           758  184 x 184
-ade_lz4c         535.3       209.7      1,102.6       134.9           53,024         2,421  380 x 380
+ade_lz4c         758.2       241.7      1,198.4       158.5           53,262         2,786  380 x 380
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure was measured by one call of ``make pnr-default`` for release
-1.0, with the constraints of section 2.1 and three threads for each tool
-(``PNR_THREADS=3``), which took 15 minutes with synthesis and the
-equivalence checks. Both units pass. A first call with the earlier
-constraints of section 3.2 also passed, with 10,706 and 28,966 hold buffers.
+Every figure was measured by ``make pnr-default`` for release 1.0, with the
+constraints of section 2.1. The ``ade_obuf`` row comes from one call of the
+whole target (``PNR_THREADS=3``, 15 minutes with synthesis and the
+equivalence checks). The ``ade_lz4c`` row comes from ``make pnr-default
+UNIT=ade_lz4c`` (``PNR_THREADS=2``, 9 minutes), run again after the
+compressor's intake began to clear the IV of a zeroized context. Both units
+pass. A first call with the earlier constraints of section 3.2 also passed,
+with 10,706 and 28,966 hold buffers.
 
 As at the min build, the reference of each unit names an x from default
 arms, so the target checks it with x as a don't-care (section 4). The
 stronger form with free x was also run on the same routed netlists, from the
 job files of that run with only that setting changed, and proved both units
-equal (7 s for ``ade_obuf`` and 53 s for ``ade_lz4c``).
+equal (7 s for ``ade_obuf`` and 65 s for ``ade_lz4c``).
 
 6.1 Timing of the Compressor
 ----------------------------
@@ -331,11 +334,12 @@ register (``u_seal_in.beat_data_q``) and passed 36 hold buffers. A timing run
 on that routed netlist at the slow corner found each of them on the worst
 hold path of an input port (``seal_in_tdata`` or ``ctl_all_seal_slot``) whose
 nets the register path shares. With the port hold model of section 2.1 the
-unit takes 2,421 hold buffers instead of 28,966, and its worst setup slack is
-152.9 ps. The paths of the release call were not traced in the same way.
+unit takes 2,786 hold buffers instead of 28,966, and its worst setup slack is
+132.8 ps. The paths of the release run were not traced in the same way.
 
-``make synth UNIT=ade_lz4c`` gives a layout estimate of +6.2 ps and a worst
-slack of -1,953 ps for the netlist as written. The worst netlist paths start
+On the revision before the intake IV change, ``make synth UNIT=ade_lz4c``
+gave a layout estimate of +6.2 ps and a worst slack of -1,953 ps for the
+netlist as written. The worst netlist paths start
 at the emitter's sequence register (``u_emit.seq_push_data_q``), where one
 inverter drives 35 loads without buffers at a slew of about 2.5 ns, and end
 at its cost register (``u_emit.cost_q``). The tightest paths of the estimate

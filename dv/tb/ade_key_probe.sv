@@ -275,6 +275,12 @@ module ade_key_probe
       ade_probe_word(JobCopy, 7, 0, copy_word(
                      u_pack.u_issue.req_valid_q, u_pack.u_issue.req_q.side.ctx, 160'(u_pack.u_issue.req_q.ctr)));
 
+      ade_probe_word(JobCopy, 12, 0, copy_word(
+                     u_ctl.seal_job_valid_q, u_ctl.seal_job_q.ctx, 160'(u_ctl.seal_job_q.iv)));
+      ade_probe_word(JobCopy, 13, 0, copy_word(
+                     u_lz4c.u_seal_in.held_valid_q, u_lz4c.u_seal_in.held_job_q.ctx,
+                     160'(u_lz4c.u_seal_in.held_job_q.iv)));
+
       ade_probe_word(JobCopy, 8, 0, copy_word(
                      u_obuf.u_in.state_q != 0, u_obuf.u_in.ctx_q, 160'(u_obuf.u_in.salt_q)));
       ade_probe_word(JobCopy, 9, 0, copy_word(

@@ -55,7 +55,9 @@ enum ProbeCopy : int {
   kOpenIv = 9,
   kOpenQueueCounter = 10,  // entry: queue slot
   kOpenRequestCounter = 11,
-  kJobCopies = 12,
+  kCtlDispatchIv = 12,
+  kCompressorIntakeIv = 13,
+  kJobCopies = 14,
 };
 
 // A tagged word holds 160 bits of data in words 0 to 4, the context in word 6

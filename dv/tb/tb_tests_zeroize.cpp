@@ -213,7 +213,8 @@ std::string copy_name(int storage, int unit) {
       "packer record table IV",  "packer phase IV",          "packer item IV",
       "packer stage 2 IV",       "packer stage 2 counter",   "packer stage 3 IV",
       "packer stage 3 counter",  "packer request counter",   "open input salt",
-      "open input IV",           "open issue queue counter", "open request counter"};
+      "open input IV",           "open issue queue counter", "open request counter",
+      "control dispatch IV",     "compressor intake IV"};
   static const char* const kStages[6] = {"GHASH operand a", "GHASH operand b", "GHASH partial product 0",
                                          "GHASH partial product 1", "GHASH partial product 2",
                                          "GHASH partial product 3"};
