@@ -79,23 +79,25 @@ the design, and are not fixed. Each has its reason.
        units at the default build and the whole block at either build were
        not laid out. The 1R1W memories of the default build take about 47 %
        more macro area with the two smaller register files.
-   * - Hold buffers
-     - Hold repair adds 1.8 % to 13.1 % to the cells of each unit, mostly to
-       close the 25 ps hold margin (doc/physical.rst).
    * - Port timing reference
      - Port delays count from the clock pin of the first register that the
-       timer lists. In ade_lz4c the clock tree reports an insertion delay of
-       163 ps to 407 ps at the slow corner and that register sits at 367 ps,
-       so the port timing of that unit depends on which register it is.
+       timer lists. In one layout of ade_lz4c the clock tree reported an
+       insertion delay of 163 ps to 407 ps at the slow corner and that
+       register sat at 367 ps, so the port timing of that unit depends on
+       which register it is.
    * - Compressor clock skew
-     - The clock tree of ade_lz4c has 243 ps of skew at the slow corner, and
-       the unit has the most hold buffers (8,135). The cause has not been
-       looked into.
+     - The clock tree step of ade_lz4c reports a setup skew of 235 ps at the
+       slow corner (the 50 ps uncertainty included) from an emitter flop to
+       a macro clock pin, and the unit takes the most hold buffers (10,275).
+       The cause has not been looked into.
    * - Netlist slack before repair
-     - make synth meets 480 MHz in the layout estimate for every unit and the
-       top, but the netlist as written has negative slack (the top about
-       -1.5 ns) on high-fanout nets that synthesis leaves to layout buffering,
-       such as the input beat into the compressor hash multipliers.
+     - make synth meets 480 MHz in the layout estimate (the whole top
+       +65 ps for release 1.0), but the netlist as written has negative slack
+       (the top -1,548 ps) on high-fanout nets that synthesis leaves to layout
+       buffering, such as the input beat into the compressor hash
+       multipliers. The default-build layouts of the compressor and the open
+       buffer close these paths, and the other units were not laid out at
+       the default build.
    * - Decompressor timing margin
      - ade_lz4d meets the clock by about 46 ps in the synthesis estimate.
    * - Unit size

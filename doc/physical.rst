@@ -84,9 +84,9 @@ buffers, with chains of seven on outputs at the fast corner.
 
 The register is the first that the timer lists, so the port timing follows
 that register's leaf of the tree. Where the tree is balanced this is within
-a few ps of every other register. In ``ade_lz4c`` the clock tree step
-reports an insertion delay of 163 ps to 407 ps at the slow corner, and the
-reference register sits at 367 ps.
+a few ps of every other register. In one layout of ``ade_lz4c`` the clock
+tree step reported an insertion delay of 163 ps to 407 ps at the slow corner,
+and the reference register sat at 367 ps.
 
 A unit's ``rst_n`` is driven by the synchronizer flop of the top, so in
 layout it takes the port delays of a data input, and its recovery and removal
@@ -110,12 +110,12 @@ extracted parasitics. Every total negative slack is zero.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_ctl     16,515       0     2,326   16,995    0     317.5     74.9     957.0     24.6  pass
+ade_ctl     16,540       0     2,333   17,038    0     314.7     73.0     915.1     23.6  pass
 ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass
 ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass
-ade_pack    40,308       8     6,703   41,426    0     269.0     45.4     744.9     18.5  pass
+ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass
 ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass
-ade_lz4c   105,737      48    19,318  108,244    0     269.7     50.1   1,030.5     14.9  pass
+ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass
 ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
@@ -126,19 +126,19 @@ to an asynchronous pin of a register.
 =========  ===========  ==========  ===========  ==========
 Unit       WC recovery  WC removal  BC recovery  BC removal
 =========  ===========  ==========  ===========  ==========
-ade_ctl        1,166.1        84.3      1,393.7        80.3
+ade_ctl        1,125.7       120.3      1,374.9        99.4
 ade_obuf       1,163.2       169.0      1,387.7       127.2
 ade_ghash      1,064.8       151.1      1,345.6       117.9
-ade_pack       1,215.8        57.0      1,416.9        71.5
+ade_pack       1,242.8        90.8      1,434.4        83.1
 ade_lz4d       1,292.8       104.7      1,454.1        90.4
-ade_lz4c       1,008.1       136.8      1,311.6       103.2
+ade_lz4c         788.9        65.1      1,216.6        61.9
 ade_aes          840.3        75.8      1,220.5        84.1
 =========  ===========  ==========  ===========  ==========
 
 Every figure of both tables was measured by one call of the whole ``make
-pnr`` for release 1.0, with the settings of section 2, two units at a time
-and two threads for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The call
-took 27 minutes with the gate-level checks of section 5. All seven units
+pnr`` for release 1.0, with the settings of section 2, three units at a
+time and two threads for each tool (``PNR_JOBS=3``, ``PNR_THREADS=2``). The
+call took 15 minutes with the gate-level checks of section 5. All seven units
 pass.
 
 3.1 Pin Access of fakeregfile_128x64
@@ -170,16 +170,16 @@ second hold repair after the clock tree raised the buffer budget to 60 %.
 =========  ===============  ============  ============
 Unit       After synthesis  Hold, before  Hold, now
 =========  ===============  ============  ============
-ade_ctl             13,512         8,090           810
+ade_ctl             13,548         8,090           802
 ade_obuf             9,910         7,063           920
 ade_ghash           46,414         8,997           857
-ade_pack            33,063        31,262         4,347
+ade_pack            33,242        31,262         4,484
 ade_lz4d            56,422        23,673         3,486
-ade_lz4c            87,750    not listed         8,135
+ade_lz4c            88,110    not listed        10,275
 ade_aes            157,568        53,345         9,660
 =========  ===============  ============  ============
 
-Hold buffers now add 1.8 % to 13.1 % to the cells of each unit, and the
+Hold buffers now add 1.8 % to 13.5 % to the cells of each unit, and the
 second repair is no longer used. Before the repair after the clock tree, the
 worst hold slack of each unit lay between -8.7 ps (``ade_obuf``, at a
 macro data pin) and +10.6 ps (``ade_ctl``), so nearly all of the buffers
@@ -244,7 +244,7 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (405,218 cells with
+The top level is synthesized whole from the min build (404,890 cells with
 macros, 73,159 of them registers) and simulated without delays, with the cell models of the PDK and the
 macro models of ``rtl/common/macros``. The results are listed in the
 following table.
