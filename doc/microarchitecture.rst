@@ -399,8 +399,11 @@ unit at the end of its file. The checkers are listed in the following table.
 ================  ===========================================================
 Checker           Asserts
 ================  ===========================================================
-ade_common_chk    FIFO and skid data held while stalled, count in range, no
-                  push when full, no pop when empty, count step
+ade_common_chk    FIFO and skid data held while stalled, count and pointers in
+                  range, no push when full, no pop when empty, count step
+ade_latch_chk     no RAM output latch holds a word of a zeroized entry
+                  ZEROIZE_CYCLES after the broadcast (instanced in the AES
+                  and GHASH checkers)
 ade_ctl_chk       job conservation and order per direction, ZEROIZED for
                   killed jobs, marked jobs never dispatched, no dispatch in
                   LOADING, completion reservations, no lost completion,
@@ -414,15 +417,18 @@ ade_pack_chk      seal_out beat rules, output FIFO room, requests in seal
                   slots, tag in the length block slot, no overlapping phases,
                   hash power sequence, staging read only after write,
                   sequences always taken, one history free and one
-                  completion per record in order
+                  completion per record in order, no IV of a zeroized
+                  context after the bound
 ade_aes_chk       request slots, response exactly AES_LAT after the request
                   with unchanged sideband and ``din``, zero data on kill,
                   zeroize clears cache, key size and setup within the bound,
-                  round-key and round registers zero in empty slots
+                  round-key and round registers zero in empty slots, cache
+                  output latches flushed
 ade_ghash_chk     arrival slots, tags exactly TAG_LAT after the last block,
                   zero tag on kill, lane sets used in turn, one setup at a
                   time, zeroize clears powers and suppresses setup done,
-                  operand registers zero in empty slots
+                  operand registers zero in empty slots, power cache output
+                  latches flushed
 ade_obuf_chk      stable handshakes, input ready only with a job, buffer
                   ownership, open-slot requests, fixed AES and tag latency,
                   no keystream block after a zeroize, fixed verdict latency,

@@ -180,19 +180,11 @@ module ade_aes_chk
   // Cache output latches
   // ==========================================================================
 
-  // A latch is stale while it holds a word read from an entry at or before
-  // the zero write into that entry, because a read in the broadcast cycle or
-  // in the cycle of the zero write still returns the old word. The read port
-  // is taken from the RAM itself, so the check sees the read the RAM was
-  // given. The zeroized context is kept for ZEROIZE_CYCLES in a shift
-  // register, which simulates faster than a $past of that depth.
-  logic             latch_read    [          KEYS];
-  logic [CTX_W-1:0] latch_read_ctx[          KEYS];
-  logic [BLK_W-1:0] latch_data    [          KEYS];
-  logic             zap_q;
-  logic [CTX_W-1:0] zap_history_q [ZEROIZE_CYCLES];
-  logic             latch_stale_q [          KEYS];
-  logic [CTX_W-1:0] latch_ctx_q   [          KEYS];
+  // The read port is taken from the RAM itself, so the check sees the read
+  // the RAM was given.
+  logic [KEYS-1:0]            latch_read;
+  logic [KEYS-1:0][CTX_W-1:0] latch_read_ctx;
+  logic [KEYS-1:0][BLK_W-1:0] latch_data;
 
   for (genvar r = 0; r < KEYS; r++) begin : g_latch_port
     assign latch_read[r]     = g_rkey[r].u_rkey.rd_en;
@@ -200,42 +192,18 @@ module ade_aes_chk
     assign latch_data[r]     = g_rkey[r].u_rkey.rd_key;
   end
 
-  function automatic logic doomed(logic [CTX_W-1:0] ctx);
-    return (ctl_all_zeroize_valid && ctl_all_zeroize_ctx == ctx) || (zap_q && zap_history_q[0] == ctx);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zap_q <= 1'b0;
-      for (int i = 0; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= '0;
-      for (int r = 0; r < KEYS; r++) begin
-        latch_stale_q[r] <= 1'b0;
-        latch_ctx_q[r]   <= '0;
-      end
-    end else begin
-      zap_q            <= ctl_all_zeroize_valid;
-      zap_history_q[0] <= ctl_all_zeroize_ctx;
-      for (int i = 1; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= zap_history_q[i-1];
-      for (int r = 0; r < KEYS; r++) begin
-        if (latch_read[r]) begin
-          latch_ctx_q[r]   <= latch_read_ctx[r];
-          latch_stale_q[r] <= doomed(latch_read_ctx[r]);
-        end else if (ctl_all_zeroize_valid && latch_ctx_q[r] == ctl_all_zeroize_ctx) begin
-          latch_stale_q[r] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Within ZEROIZE_CYCLES of the broadcast no latch holds a word of the
-  // zeroized entry that was read before its zero write
-  for (genvar r = 0; r < KEYS; r++) begin : g_latch
-    a_latch_flushed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ctl_all_zeroize_valid |-> ##ZEROIZE_CYCLES
-        !(latch_stale_q[r] && latch_ctx_q[r] == zap_history_q[ZEROIZE_CYCLES-1] &&
-          latch_data[r] != '0));
-  end
+  ade_latch_chk #(
+      .PORTS (KEYS),
+      .DATA_W(BLK_W)
+  ) u_latch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .zeroize_valid(ctl_all_zeroize_valid),
+      .zeroize_ctx  (ctl_all_zeroize_ctx),
+      .read_en      (latch_read),
+      .read_ctx     (latch_read_ctx),
+      .read_data    (latch_data)
+  );
 
   // ==========================================================================
   // Round-key read registers

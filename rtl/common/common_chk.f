@@ -3,3 +3,4 @@
 // ============================================================================
 
 ade_common_chk.sv
+ade_latch_chk.sv

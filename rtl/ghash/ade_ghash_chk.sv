@@ -191,19 +191,11 @@ module ade_ghash_chk
   // Power cache output latches
   // ==========================================================================
 
-  // A latch is stale while it holds a word read from an entry at or before
-  // the zero write into that entry, because a read in the broadcast cycle or
-  // in the cycle of the zero write still returns the old word. The read port
-  // is taken from the RAM itself, so the check sees the read the RAM was
-  // given. The zeroized context is kept for ZEROIZE_CYCLES in a shift
-  // register, which simulates faster than a $past of that depth.
-  logic             latch_read    [   GHASH_LANES];
-  logic [CTX_W-1:0] latch_read_ctx[   GHASH_LANES];
-  logic [BLK_W-1:0] latch_data    [   GHASH_LANES];
-  logic             zap_q;
-  logic [CTX_W-1:0] zap_history_q [ZEROIZE_CYCLES];
-  logic             latch_stale_q [   GHASH_LANES];
-  logic [CTX_W-1:0] latch_ctx_q   [   GHASH_LANES];
+  // The read port is taken from the RAM itself, so the check sees the read
+  // the RAM was given.
+  logic [GHASH_LANES-1:0]            latch_read;
+  logic [GHASH_LANES-1:0][CTX_W-1:0] latch_read_ctx;
+  logic [GHASH_LANES-1:0][BLK_W-1:0] latch_data;
 
   for (genvar index = 0; index < GHASH_LANES; index++) begin : g_latch_port
     assign latch_read[index]     = g_power[index].u_ram.rd_en;
@@ -211,42 +203,18 @@ module ade_ghash_chk
     assign latch_data[index]     = g_power[index].u_ram.rd_data;
   end
 
-  function automatic logic doomed(logic [CTX_W-1:0] ctx);
-    return (ctl_all_zeroize_valid && ctl_all_zeroize_ctx == ctx) || (zap_q && zap_history_q[0] == ctx);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zap_q <= 1'b0;
-      for (int i = 0; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= '0;
-      for (int index = 0; index < GHASH_LANES; index++) begin
-        latch_stale_q[index] <= 1'b0;
-        latch_ctx_q[index]   <= '0;
-      end
-    end else begin
-      zap_q            <= ctl_all_zeroize_valid;
-      zap_history_q[0] <= ctl_all_zeroize_ctx;
-      for (int i = 1; i < ZEROIZE_CYCLES; i++) zap_history_q[i] <= zap_history_q[i-1];
-      for (int index = 0; index < GHASH_LANES; index++) begin
-        if (latch_read[index]) begin
-          latch_ctx_q[index]   <= latch_read_ctx[index];
-          latch_stale_q[index] <= doomed(latch_read_ctx[index]);
-        end else if (ctl_all_zeroize_valid && latch_ctx_q[index] == ctl_all_zeroize_ctx) begin
-          latch_stale_q[index] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Within ZEROIZE_CYCLES of the broadcast no latch holds a word of the
-  // zeroized entry that was read before its zero write
-  for (genvar index = 0; index < GHASH_LANES; index++) begin : g_latch
-    a_latch_flushed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ctl_all_zeroize_valid |-> ##ZEROIZE_CYCLES
-        !(latch_stale_q[index] && latch_ctx_q[index] == zap_history_q[ZEROIZE_CYCLES-1] &&
-          latch_data[index] != '0));
-  end
+  ade_latch_chk #(
+      .PORTS (GHASH_LANES),
+      .DATA_W(BLK_W)
+  ) u_latch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .zeroize_valid(ctl_all_zeroize_valid),
+      .zeroize_ctx  (ctl_all_zeroize_ctx),
+      .read_en      (latch_read),
+      .read_ctx     (latch_read_ctx),
+      .read_data    (latch_data)
+  );
 
   // ==========================================================================
   // Operand registers
