@@ -16,6 +16,7 @@ UNIT      := ade_aes
 
 SOURCES   := -F $(RTL)/common/common.f -F $(RTL)/common/macros/macros.f \
              -F $(RTL)/aes/aes.f -F $(RTL)/aes/aes_chk.f \
+             $(RTL)/common/ade_latch_chk.sv \
              $(HERE)/ade_aes_tb.sv $(HERE)/tb_aes.cpp
 DEPS      := $(wildcard $(RTL)/aes/*.sv $(RTL)/common/*.sv) $(HERE)/ade_aes_tb.sv \
              $(HERE)/tb_aes.cpp

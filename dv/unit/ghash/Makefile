@@ -17,6 +17,7 @@ UNIT      := ade_ghash
 SOURCES   := -F $(RTL)/common/common.f -F $(RTL)/common/macros/macros.f \
              -F $(RTL)/aes/aes.f -F $(RTL)/aes/aes_chk.f \
              -F $(RTL)/ghash/ghash.f -F $(RTL)/ghash/ghash_chk.f \
+             $(RTL)/common/ade_latch_chk.sv \
              $(HERE)/ade_ghash_tb.sv $(HERE)/tb_ghash.cpp
 DEPS      := $(wildcard $(RTL)/aes/*.sv $(RTL)/ghash/*.sv $(RTL)/common/*.sv) \
              $(HERE)/ade_ghash_tb.sv $(HERE)/tb_ghash.cpp
