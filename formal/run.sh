@@ -7,7 +7,9 @@ set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 work="${1:-$here/../build/formal}"
-limit="${FORMAL_TIMEOUT:-480}"
+# The bounded packer run over 128-byte records took 277 s to 396 s with two
+# proofs at a time, so each proof gets 900 s before it counts as a failure.
+limit="${FORMAL_TIMEOUT:-900}"
 jobs_max="${FORMAL_JOBS:-2}"
 
 mkdir -p "$work"
