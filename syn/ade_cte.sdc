@@ -68,14 +68,14 @@ set_output_delay -min $output_delay_min -clock clk {*}$reference_options [all_ou
 # loads, so its recovery and removal are cut here. The layout takes this cut
 # back at the clock tree step, after placement has built the reset buffers
 # (pnr/reset.tcl), because the flow reads this file only once, at its start.
-set reset_sync_net [get_nets -quiet rst_sync_n]
-if {[llength $reset_sync_net] == 0} {
-  set_false_path -from [get_ports rst_n]
-} else {
-  set_false_path -through $reset_sync_net
+#
+# At the top, rst_n is asynchronous to clk and reaches only the reset pins of
+# the synchronizer, whose two flops take its release out of the recovery
+# window, so there the cut on rst_n stays in every run and the layout takes
+# back the cut on the synchronized net instead.
+set_false_path -from [get_ports rst_n]
 
-  # The top's rst_n is asynchronous to clk and reaches only the reset pins
-  # of the synchronizer, whose two flops take its release out of the
-  # recovery window, so this cut stays in every run.
-  set_false_path -from [get_ports rst_n]
+set reset_sync_net [get_nets -quiet rst_sync_n]
+if {[llength $reset_sync_net] > 0} {
+  set_false_path -through $reset_sync_net
 }
