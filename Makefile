@@ -2,21 +2,40 @@
 # Makefile : lint, elaboration, tests and synthesis of Addison-CTE
 # ============================================================================
 
-TOP        := ade_cte_top
+# Two blocks share this repository and rtl/common: the record engine (cte)
+# and the DEFLATE engine (dfl). BLOCK picks one of them; the default runs both.
+BLOCK      ?= all
+BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl,$(BLOCK))
 BUILDS     := default min
-UNITS      := ade_ctl ade_lz4c ade_pack ade_aes ade_ghash ade_obuf ade_lz4d
 BUILD_DIR  := build
 
-DESIGN_F   := rtl/ade_cte.f
-SIM_F      := rtl/ade_sim.f
-VLT_WAIVE  := rtl/lint_waivers.vlt
+cte_TOP      := ade_cte_top
+cte_BUILD_F   = rtl/build_$(1).f
+cte_DESIGN_F := rtl/ade_cte.f
+cte_SIM_F    := rtl/ade_sim.f
+cte_WAIVE    := rtl/lint_waivers.vlt
+cte_UNITS    := ade_ctl ade_lz4c ade_pack ade_aes ade_ghash ade_obuf ade_lz4d
+
+dfl_TOP      := ade_dfl_top
+dfl_BUILD_F   = rtl/build_dfl_$(1).f
+dfl_DESIGN_F := rtl/ade_dfl.f
+dfl_SIM_F    := rtl/ade_dfl_sim.f
+dfl_WAIVE    := rtl/dfl/lint_waivers.vlt
+dfl_UNITS    := ade_dfl_ctl ade_dfl_match ade_dfl_blk ade_dfl_tree ade_dfl_enc ade_dfl_dec \
+                ade_dfl_copy
+
+# The layout targets cover the record engine
+TOP        := $(cte_TOP)
+UNITS      := $(cte_UNITS)
+DESIGN_F   := $(cte_DESIGN_F)
 SLANG_OPTS := rtl/lint_slang.f
 
 include tools/tools.mk
 
 export SIM SIM_VERILATE
 
-.PHONY: all lint lint-verilator lint-slang elab test synth mutants help format format-check
+.PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl synth mutants help \
+        format format-check
 
 all: lint elab test
 
@@ -28,6 +47,7 @@ help:
 	@echo "make test                 unit and top-level tests (dv/)"
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
+	@echo "BLOCK=cte or BLOCK=dfl    limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -35,23 +55,38 @@ help:
 
 lint: lint-verilator lint-slang
 
-# Every build is checked before the target fails.
+# Every build of every block is checked before the target fails.
 lint-verilator:
 	@status=0; \
-	for build in $(BUILDS); do \
-	  echo "lint: Verilator, build $$build"; \
-	  verilator --lint-only -Wall --assert --top-module $(TOP) $(VLT_WAIVE) \
-	    -f rtl/build_$$build.f -F $(SIM_F) || status=1; \
+	for block in $(BLOCK_LIST); do \
+	  for build in $(BUILDS); do \
+	    echo "lint: Verilator, $$block build $$build"; \
+	    $(MAKE) --no-print-directory -s lint-verilator-one LINT_BLOCK=$$block LINT_BUILD=$$build || \
+	      status=1; \
+	  done; \
 	done; \
 	exit $$status
 
 lint-slang:
 	@status=0; \
-	for build in $(BUILDS); do \
-	  echo "lint: slang, build $$build"; \
-	  slang --quiet --top $(TOP) -f $(SLANG_OPTS) -f rtl/build_$$build.f -F $(SIM_F) || status=1; \
+	for block in $(BLOCK_LIST); do \
+	  for build in $(BUILDS); do \
+	    echo "lint: slang, $$block build $$build"; \
+	    $(MAKE) --no-print-directory -s lint-slang-one LINT_BLOCK=$$block LINT_BUILD=$$build || \
+	      status=1; \
+	  done; \
 	done; \
 	exit $$status
+
+.PHONY: lint-verilator-one lint-slang-one elab-one
+
+lint-verilator-one:
+	verilator --lint-only -Wall --assert --top-module $($(LINT_BLOCK)_TOP) $($(LINT_BLOCK)_WAIVE) \
+	  -f $(call $(LINT_BLOCK)_BUILD_F,$(LINT_BUILD)) -F $($(LINT_BLOCK)_SIM_F)
+
+lint-slang-one:
+	slang --quiet --top $($(LINT_BLOCK)_TOP) -f $(SLANG_OPTS) -f $(call $(LINT_BLOCK)_BUILD_F,$(LINT_BUILD)) \
+	  -F $($(LINT_BLOCK)_SIM_F)
 
 # ----------------------------------------------------------------------------
 # Format
@@ -77,21 +112,29 @@ format-check:
 
 elab:
 	@status=0; \
-	for build in $(BUILDS); do \
-	  echo "elab: build $$build"; \
-	  $(call elab_cmd,$(TOP),rtl/build_$$build.f,$(DESIGN_F)) || status=1; \
+	for block in $(BLOCK_LIST); do \
+	  for build in $(BUILDS); do \
+	    echo "elab: $$block build $$build"; \
+	    $(MAKE) --no-print-directory -s elab-one LINT_BLOCK=$$block LINT_BUILD=$$build || status=1; \
+	  done; \
 	done; \
 	exit $$status
+
+elab-one:
+	$(call elab_cmd,$($(LINT_BLOCK)_TOP),$(call $(LINT_BLOCK)_BUILD_F,$(LINT_BUILD)),$($(LINT_BLOCK)_DESIGN_F))
 
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 
-# The top-level suite runs on the default and the minimum build, then the unit
-# benches of the compressor, decompressor, AES core and GHASH unit.
-UNIT_BENCHES := lz4c lz4d aes ghash
+# Each block runs its top-level suite on the default and the minimum build,
+# then its unit benches.
+UNIT_BENCHES     := lz4c lz4d aes ghash
+DFL_UNIT_BENCHES := tree dec
 
-test:
+test: $(addprefix test-,$(BLOCK_LIST))
+
+test-cte:
 	@test -f dv/Makefile || { echo "test: dv/Makefile is missing"; exit 1; }
 	$(MAKE) -C dv test
 	$(MAKE) -C dv test-min
@@ -99,14 +142,24 @@ test:
 	  $(MAKE) -C dv/unit/$$bench test SEEDS=1 || exit 1; \
 	done
 
+test-dfl:
+	@test -f dv/dfl/Makefile || { echo "test: dv/dfl/Makefile is missing"; exit 1; }
+	$(MAKE) -C dv/dfl test
+	$(MAKE) -C dv/dfl test-min
+	@for bench in $(DFL_UNIT_BENCHES); do \
+	  test -f dv/dfl/unit/$$bench/Makefile || { echo "test: dv/dfl/unit/$$bench is missing"; exit 1; }; \
+	  $(MAKE) -C dv/dfl/unit/$$bench test || exit 1; \
+	done
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
-# Each unit is synthesized alone from the default build, then the whole top.
+# Each unit is synthesized alone from the default build, then the whole top,
+# for every block of BLOCK. UNIT names one module of the chosen block.
 # The target fails if a run fails or any worst slack is negative.
 SYNTH_DIR  := $(BUILD_DIR)/synth
-SYNTH_TOPS := $(if $(UNIT),$(UNIT),$(UNITS) $(TOP))
+SYNTH_TOPS := $(if $(UNIT),$(UNIT),$(foreach block,$(BLOCK_LIST),$($(block)_UNITS) $($(block)_TOP)))
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -114,7 +167,9 @@ synth:
 	for top in $(SYNTH_TOPS); do \
 	  rm -f $(SYNTH_DIR)/$$top.slack; \
 	  echo "synth: $$top"; \
-	  $(call synth_cmd,$$top,rtl/build_default.f,$(DESIGN_F),$(SYNTH_DIR)) || \
+	  case $$top in ade_dfl_*) build_f=rtl/build_dfl_default.f; design_f=$(dfl_DESIGN_F);; \
+	    *) build_f=rtl/build_default.f; design_f=$(cte_DESIGN_F);; esac; \
+	  $(call synth_cmd,$$top,$$build_f,$$design_f,$(SYNTH_DIR)) || \
 	    { echo "synth: $$top failed, see $(SYNTH_DIR)/$$top.log"; status=1; }; \
 	done; \
 	echo "top              estimate   netlist  (worst setup slack, ps)"; \

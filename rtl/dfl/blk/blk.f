@@ -1,0 +1,5 @@
+// ============================================================================
+// blk.f : DEFLATE blk unit
+// ============================================================================
+
+ade_dfl_blk.sv

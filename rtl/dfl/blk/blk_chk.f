@@ -1,0 +1,4 @@
+// ============================================================================
+// blk_chk.f : DEFLATE blk unit checkers
+// ============================================================================
+

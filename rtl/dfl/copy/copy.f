@@ -1,0 +1,5 @@
+// ============================================================================
+// copy.f : DEFLATE copy unit
+// ============================================================================
+
+ade_dfl_copy.sv

@@ -1,0 +1,4 @@
+// ============================================================================
+// copy_chk.f : DEFLATE copy unit checkers
+// ============================================================================
+

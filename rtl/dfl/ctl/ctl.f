@@ -1,0 +1,5 @@
+// ============================================================================
+// ctl.f : DEFLATE ctl unit
+// ============================================================================
+
+ade_dfl_ctl.sv

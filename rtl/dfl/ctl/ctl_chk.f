@@ -1,0 +1,4 @@
+// ============================================================================
+// ctl_chk.f : DEFLATE ctl unit checkers
+// ============================================================================
+

@@ -1,0 +1,5 @@
+// ============================================================================
+// dec.f : DEFLATE dec unit
+// ============================================================================
+
+ade_dfl_dec.sv

@@ -1,0 +1,4 @@
+// ============================================================================
+// dec_chk.f : DEFLATE dec unit checkers
+// ============================================================================
+

@@ -1,0 +1,5 @@
+// ============================================================================
+// enc.f : DEFLATE enc unit
+// ============================================================================
+
+ade_dfl_enc.sv

@@ -1,0 +1,4 @@
+// ============================================================================
+// enc_chk.f : DEFLATE enc unit checkers
+// ============================================================================
+

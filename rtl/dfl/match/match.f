@@ -1,0 +1,5 @@
+// ============================================================================
+// match.f : DEFLATE match unit
+// ============================================================================
+
+ade_dfl_match.sv

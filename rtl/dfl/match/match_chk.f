@@ -1,0 +1,4 @@
+// ============================================================================
+// match_chk.f : DEFLATE match unit checkers
+// ============================================================================
+

@@ -1,0 +1,5 @@
+// ============================================================================
+// top.f : DEFLATE engine top level
+// ============================================================================
+
+ade_dfl_top.sv

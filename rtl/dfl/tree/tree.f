@@ -1,0 +1,5 @@
+// ============================================================================
+// tree.f : DEFLATE tree unit
+// ============================================================================
+
+ade_dfl_tree.sv

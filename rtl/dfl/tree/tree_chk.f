@@ -1,0 +1,4 @@
+// ============================================================================
+// tree_chk.f : DEFLATE tree unit checkers
+// ============================================================================
+
