@@ -248,6 +248,12 @@ def candidates(root, patterns):
     return control, data
 
 
+def unit_name(relative):
+    # rtl/<unit>/... for the record engine, rtl/dfl/<unit>/... for the DEFLATE engine
+    parts = relative.split("/")
+    return "dfl_" + parts[2] if parts[1] == "dfl" else parts[1]
+
+
 def shuffle(entries, count, source):
     if not entries or count <= 0:
         return []
@@ -301,13 +307,14 @@ def main():
     parser.add_argument("--random-source", default=os.path.join(HERE, "random_source.bin"))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--files", nargs="+", default=["rtl/*/ade_*.sv"],
-                        help="globs relative to the root; rtl/common and top are left out")
+                        help="globs relative to the root; the shared files and tops are left out")
     args = parser.parse_args()
 
     patterns = [p for p in args.files]
     control, data = candidates(args.root, patterns)
-    control = [e for e in control if not e.startswith(("rtl/common/", "rtl/top/"))]
-    data = [e for e in data if not e.startswith(("rtl/common/", "rtl/top/"))]
+    shared = ("rtl/common/", "rtl/top/", "rtl/dfl/base/", "rtl/dfl/top/")
+    control = [e for e in control if not e.startswith(shared)]
+    data = [e for e in data if not e.startswith(shared)]
 
     # Lines already in the table are never drawn again.
     rows = read_table(args.table)
@@ -329,7 +336,7 @@ def main():
         if mutant is None:
             continue
         relative, number, old, new, operator = mutant
-        rows.append({"id": next_id, "unit": relative.split("/")[1], "file": relative,
+        rows.append({"id": next_id, "unit": unit_name(relative), "file": relative,
                      "line": number, "old": old, "new": new, "operator": operator,
                      "class": "control" if entry in control_set else "data",
                      "test": "", "result": ""})

@@ -9,7 +9,6 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "${MUTANT_ROOT:-$here/../..}" && pwd)"
 table="${MUTANT_TABLE:-$here/table.csv}"
 limit="${MUTANT_TIMEOUT:-900}"
-build_check="${MUTANT_BUILD:-verilator --lint-only -Wno-fatal --top-module ade_cte_top -f rtl/build_default.f -F rtl/ade_sim.f}"
 
 if [ $# -ne 1 ]; then
   echo "usage: run.sh ID   (MUTANT_TABLE, MUTANT_TEST, MUTANT_TIMEOUT, MUTANT_WORK, MUTANT_KEEP)" >&2
@@ -83,7 +82,8 @@ if number >= len(lines) or lines[number] != row["old"]:
 lines[number] = row["new"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
-print("%s\t%s" % (row.get("result", ""), row["test"]))
+block = "dfl" if row["file"].startswith("rtl/dfl/") else "cte"
+print("%s\t%s\t%s" % (block, row.get("result", ""), row["test"]))
 EOF
 )"
 
@@ -91,8 +91,15 @@ case "$row" in
   missing) report "no such row" ;;
   gone) report "line gone" ;;
 esac
+block="${row%%$'\t'*}"
+row="${row#*$'\t'}"
 result="${row%%$'\t'*}"
 test_command="${MUTANT_TEST:-${row#*$'\t'}}"
+case "$block" in
+  dfl) default_check="verilator --lint-only -Wno-fatal --top-module ade_dfl_top -f rtl/build_dfl_default.f -F rtl/ade_dfl_sim.f" ;;
+  *) default_check="verilator --lint-only -Wno-fatal --top-module ade_cte_top -f rtl/build_default.f -F rtl/ade_sim.f" ;;
+esac
+build_check="${MUTANT_BUILD:-$default_check}"
 [ -n "$test_command" ] || report "no test named"
 
 # ----------------------------------------------------------------------------
