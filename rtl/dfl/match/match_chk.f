@@ -2,3 +2,4 @@
 // match_chk.f : DEFLATE match unit checkers
 // ============================================================================
 
+ade_dfl_match_chk.sv

@@ -1,0 +1,246 @@
+// ============================================================================
+// ade_dfl_match_parse.sv : one-window-per-cycle greedy parse loop
+// ============================================================================
+
+module ade_dfl_match_parse
+  import ade_dfl_pkg::*;
+  import ade_dfl_match_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+
+    // Window w + 1, whose candidate is chosen in this cycle
+    input slot_kind_e                                     ps_kind_q,
+    input slot_t                                          ps_slot_q,
+    input logic       [63:0]                              ps_data_q,
+    input logic       [ 7:0]                              ps_qual_q,
+    input logic       [ 7:0][DIST_W-1:0]                  ps_dist_q,
+    input logic       [ 7:0][       3:0]                  ps_ref_cap_q,
+    input logic       [ 7:0][       4:0]                  ps_ring_q,
+    input logic       [ 7:0][       3:0][RING_BANK_W-1:0] ps_bank_addr_q,
+    input logic       [23:0]                              ps_limit_q,
+
+    // History read
+    output logic                          parse_rd_en,
+    output logic [  3:0][RING_BANK_W-1:0] parse_rd_bank_addr,
+    input  logic [255:0]                  parse_rd_data,
+
+    // Window w, decided in this cycle
+    output slot_kind_e              ev_kind_q,
+    output slot_t                   ev_slot_q,
+    output logic       [      63:0] ev_data_q,
+    output logic                    ev_start_q,
+    output logic       [       2:0] ev_index_q,
+    output logic       [DIST_W-1:0] ev_dist_q,
+    output logic       [       3:0] ev_ref_cap_q,
+    output logic       [       7:0] ev_back_q,
+    output logic                    ev_end_q,
+    output logic       [       4:0] ev_end_index_q,
+    output logic                    ev_busy_q
+);
+
+  slot_kind_e                                                pp_kind_q;
+  slot_t                                                     pp_slot_q;
+  logic       [      63:0]                                   pp_data_q;
+  logic       [      63:0]                                   pp_prev_data_q;
+  logic       [      23:0]                                   pp_limit_q;
+  logic                                                      pp_busy_q;
+  logic       [       7:0]                                   pp_start_q;
+  logic       [      15:0]                                   pp_from_q;
+  logic       [DIST_W-1:0]                                   pp_dist_q;
+  logic       [       3:0]                                   pp_ref_cap_q;
+  logic       [       4:0]                                   pp_ring_q;
+  logic       [       4:0]                                   pp_cont_ring_q;
+  logic       [       3:0][RING_BANK_W-1:0]                  pp_cont_bank_addr_q;
+
+  logic                                                      ps_window;
+  logic                                                      pp_window;
+  logic       [      23:0][            7:0]                  view_current;
+  logic       [      23:0][            7:0]                  view_reference;
+  logic       [      23:0]                                   view_equal;
+  logic       [      15:0]                                   view_keep;
+  logic                                                      active;
+  logic                                                      busy_next;
+  logic       [       7:0]                                   allow;
+  logic       [       7:0]                                   candidate;
+  logic       [       7:0]                                   select;
+  logic                                                      continue_match;
+
+  logic       [       4:0]                                   cont_next_ring;
+  logic       [       3:0][RING_BANK_W-1:0]                  cont_next_bank_addr;
+  logic       [       7:0][            4:0]                  cand_cont_ring;
+  logic       [       7:0][            3:0][RING_BANK_W-1:0] cand_cont_bank_addr;
+  logic       [       4:0]                                   issue_cont_ring;
+  logic       [       3:0][RING_BANK_W-1:0]                  issue_cont_bank_addr;
+  logic       [       4:0]                                   issue_ring;
+  logic       [       3:0][RING_BANK_W-1:0]                  issue_bank_addr;
+  logic       [DIST_W-1:0]                                   issue_dist;
+  logic       [       3:0]                                   issue_ref_cap;
+  logic       [      15:0]                                   issue_from;
+
+  logic       [       2:0]                                   start_index;
+  logic       [       7:0]                                   back_equal;
+  logic       [       4:0]                                   end_index;
+
+  assign ps_window = (ps_kind_q == SLOT_WINDOW);
+  assign pp_window = (pp_kind_q == SLOT_WINDOW);
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+
+  // Current bytes come from the pipeline (windows w - 1, w and w + 1) and the
+  // reference bytes from the read issued one step earlier.
+  assign view_current = {ps_data_q, pp_data_q, pp_prev_data_q};
+
+  always_comb begin
+    for (int k = 0; k < 24; k++) begin
+      view_reference[k] = parse_rd_data[8*((32'(pp_ring_q)+k)%32)+:8];
+      view_equal[k]     = (view_current[k] == view_reference[k]) && pp_limit_q[k];
+    end
+  end
+
+  // view_keep[n] covers view byte 8 + n: one where the match holds or where
+  // it has not been checked.
+  assign view_keep = view_equal[23:8] | ~pp_from_q;
+  assign active    = pp_busy_q || (pp_start_q != '0);
+  assign busy_next = active && (&view_keep);
+
+  // ==========================================================================
+  // Candidate select
+  // ==========================================================================
+
+  // Position i of window w + 1 may start a match once the active match has
+  // failed at or before it.
+  always_comb begin
+    logic keep_run;
+    keep_run = &view_keep[7:0];
+    for (int i = 0; i < 8; i++) begin
+      keep_run = keep_run && view_keep[8+i];
+      allow[i] = !active || !keep_run;
+    end
+  end
+
+  // A block's first window starts afresh, since no match crosses a block end.
+  always_comb begin
+    continue_match = busy_next && ps_window && !ps_slot_q.blk_first;
+    candidate      = ps_qual_q & (ps_slot_q.blk_first ? 8'hFF : allow);
+    select         = candidate & (~candidate + 8'd1);
+  end
+
+  // Continuing moves the view up one word, so the bank that held the lowest
+  // word steps to its next address. These steps work on registers only, so
+  // the address of every read is ready a cycle before it is issued.
+  always_comb begin
+    cont_next_ring = pp_cont_ring_q + 5'd8;
+    for (int bank = 0; bank < 4; bank++) begin
+      cont_next_bank_addr[bank] = pp_cont_bank_addr_q[bank] +
+                                  RING_BANK_W'(pp_cont_ring_q[4:3] == 2'(bank));
+    end
+    for (int i = 0; i < 8; i++) begin
+      cand_cont_ring[i] = ps_ring_q[i] + 5'd8;
+      for (int bank = 0; bank < 4; bank++) begin
+        cand_cont_bank_addr[i][bank] = ps_bank_addr_q[i][bank] +
+                                       RING_BANK_W'(ps_ring_q[i][4:3] == 2'(bank));
+      end
+    end
+  end
+
+  // Read address mux, one-hot
+  always_comb begin
+    issue_ring           = continue_match ? pp_cont_ring_q : '0;
+    issue_bank_addr      = continue_match ? pp_cont_bank_addr_q : '0;
+    issue_dist           = '0;
+    issue_ref_cap        = '0;
+    issue_from           = continue_match ? 16'hFF00 : '0;
+    issue_cont_ring      = continue_match ? cont_next_ring : '0;
+    issue_cont_bank_addr = continue_match ? cont_next_bank_addr : '0;
+    for (int i = 0; i < 8; i++) begin
+      if (select[i]) begin
+        issue_ring           = issue_ring | ps_ring_q[i];
+        issue_bank_addr      = issue_bank_addr | ps_bank_addr_q[i];
+        issue_dist           = issue_dist | ps_dist_q[i];
+        issue_ref_cap        = issue_ref_cap | ps_ref_cap_q[i];
+        issue_from           = issue_from | (16'hFFFF << i);
+        issue_cont_ring      = issue_cont_ring | cand_cont_ring[i];
+        issue_cont_bank_addr = issue_cont_bank_addr | cand_cont_bank_addr[i];
+      end
+    end
+  end
+
+  assign parse_rd_en        = step && ps_window && (continue_match || (select != '0));
+  assign parse_rd_bank_addr = issue_bank_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pp_kind_q  <= SLOT_NONE;
+      pp_busy_q  <= 1'b0;
+      pp_start_q <= '0;
+    end else if (step) begin
+      pp_kind_q  <= ps_kind_q;
+      pp_busy_q  <= continue_match;
+      pp_start_q <= ps_window ? select : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      pp_slot_q           <= ps_slot_q;
+      pp_data_q           <= ps_data_q;
+      pp_prev_data_q      <= pp_data_q;
+      pp_limit_q          <= ps_limit_q;
+      pp_from_q           <= issue_from;
+      pp_ring_q           <= issue_ring;
+      pp_cont_ring_q      <= issue_cont_ring;
+      pp_cont_bank_addr_q <= issue_cont_bank_addr;
+      pp_dist_q           <= issue_dist;
+      pp_ref_cap_q        <= issue_ref_cap;
+    end
+  end
+
+  // ==========================================================================
+  // Window result
+  // ==========================================================================
+
+  always_comb begin
+    start_index = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (pp_start_q[i]) start_index = 3'(i);
+    end
+    for (int j = 0; j < 8; j++) begin
+      back_equal[j] = view_equal[5'(start_index)+5'(7-j)];
+    end
+    end_index = 5'd23;
+    for (int k = 23; k >= 8; k--) begin
+      if (!view_keep[k-8]) end_index = 5'(k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_kind_q  <= SLOT_NONE;
+      ev_start_q <= 1'b0;
+      ev_end_q   <= 1'b0;
+      ev_busy_q  <= 1'b0;
+    end else if (step) begin
+      ev_kind_q  <= pp_kind_q;
+      ev_start_q <= pp_window && (pp_start_q != '0);
+      ev_end_q   <= pp_window && active && !busy_next;
+      ev_busy_q  <= pp_window && busy_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      ev_slot_q      <= pp_slot_q;
+      ev_data_q      <= pp_data_q;
+      ev_index_q     <= start_index;
+      ev_dist_q      <= pp_dist_q;
+      ev_ref_cap_q   <= pp_ref_cap_q;
+      ev_back_q      <= back_equal;
+      ev_end_index_q <= end_index;
+    end
+  end
+
+endmodule

@@ -1,0 +1,226 @@
+// ============================================================================
+// ade_dfl_match_table.sv : hash table banks, qualification, read addresses
+// ============================================================================
+
+module ade_dfl_match_table
+  import ade_dfl_pkg::*;
+  import ade_dfl_match_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+
+    input slot_kind_e                                  s3_kind_q,
+    input slot_t                                       s3_slot_q,
+    input logic       [          63:0]                 s3_data_q,
+    input logic       [HASH_BANKS-1:0]                 s3_req_q,
+    input logic       [HASH_BANKS-1:0][HASH_IDX_W-1:0] s3_idx_q,
+    input logic       [HASH_BANKS-1:0][           2:0] s3_sel_q,
+    input logic       [HASH_BANKS-1:0][          31:0] s3_word_q,
+
+    output slot_kind_e                                     ps_kind_q,
+    output slot_t                                          ps_slot_q,
+    output logic       [63:0]                              ps_data_q,
+    output logic       [ 7:0]                              ps_qual_q,
+    output logic       [ 7:0][DIST_W-1:0]                  ps_dist_q,
+    output logic       [ 7:0][       3:0]                  ps_ref_cap_q,
+    output logic       [ 7:0][       4:0]                  ps_ring_q,
+    output logic       [ 7:0][       3:0][RING_BANK_W-1:0] ps_bank_addr_q,
+    output logic       [23:0]                              ps_limit_q
+);
+
+  localparam int TABLE_DEPTH = 1 << HASH_IDX_W;
+
+  logic       [HASH_BANKS-1:0]                     table_access;
+  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0] table_wr_data;
+  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0] table_rd_data;
+  logic       [HASH_BANKS-1:0][   TABLE_DEPTH-1:0] entry_valid_q;
+  logic                                            s3_window;
+
+  slot_kind_e                                      s4_kind_q;
+  slot_t                                           s4_slot_q;
+  logic       [          63:0]                     s4_data_q;
+  logic       [HASH_BANKS-1:0]                     s4_req_q;
+  logic       [HASH_BANKS-1:0]                     s4_hit_valid_q;
+  logic       [HASH_BANKS-1:0][               2:0] s4_sel_q;
+  logic       [HASH_BANKS-1:0][              31:0] s4_word_q;
+
+  logic       [HASH_BANKS-1:0]                     bank_hit;
+  logic       [HASH_BANKS-1:0][         LEN_W-1:0] bank_dist;
+  logic       [           7:0]                     position_hit;
+  logic       [           7:0][         LEN_W-1:0] position_dist;
+  logic       [           7:0][               3:0] position_ref_cap;
+
+  slot_kind_e                                      s5_kind_q;
+  slot_t                                           s5_slot_q;
+  logic       [          63:0]                     s5_data_q;
+  logic       [           7:0]                     s5_hit_q;
+  logic       [           7:0][         LEN_W-1:0] s5_dist_q;
+  logic       [           7:0][               3:0] s5_ref_cap_q;
+
+  logic       [           7:0]                     position_qual;
+  logic       [           7:0][DEF_WINDOW_LOG-1:0] view_base;
+  logic       [           7:0][   RING_WORD_W-1:0] view_word;
+  logic       [          23:0]                     window_limit;
+
+  // ==========================================================================
+  // Table banks
+  // ==========================================================================
+
+  // A winner reads its entry and writes its own in the same cycle. The RAM
+  // returns the old word, and later windows see the new one. The entry keeps
+  // the whole job position, so the distance is exact and an entry older than
+  // 2^16 bytes can never pass the distance limit.
+  assign s3_window = (s3_kind_q == SLOT_WINDOW);
+
+  for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_bank
+    assign table_access[bank]  = step && s3_window && s3_req_q[bank];
+    assign table_wr_data[bank] = {s3_slot_q.pos[LEN_W-1:3], s3_sel_q[bank], s3_word_q[bank]};
+
+    ade_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(TABLE_DEPTH)
+    ) u_table_ram (
+        .clk    (clk),
+        .wr_en  (table_access[bank]),
+        .wr_addr(s3_idx_q[bank]),
+        .wr_data(table_wr_data[bank]),
+        .rd_en  (table_access[bank]),
+        .rd_addr(s3_idx_q[bank]),
+        .rd_data(table_rd_data[bank])
+    );
+  end
+
+  // Valid bits sit in flops so that the first window of a job clears them all
+  // in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else if (step && s3_window) begin
+      for (int bank = 0; bank < HASH_BANKS; bank++) begin
+        for (int entry = 0; entry < TABLE_DEPTH; entry++) begin
+          if (s3_req_q[bank] && (s3_idx_q[bank] == HASH_IDX_W'(entry))) begin
+            entry_valid_q[bank][entry] <= 1'b1;
+          end else if (s3_slot_q.job_first) begin
+            entry_valid_q[bank][entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_kind_q <= SLOT_NONE;
+      s4_req_q  <= '0;
+    end else if (step) begin
+      s4_kind_q <= s3_kind_q;
+      s4_req_q  <= s3_window ? s3_req_q : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      s4_slot_q <= s3_slot_q;
+      s4_data_q <= s3_data_q;
+      s4_sel_q  <= s3_sel_q;
+      s4_word_q <= s3_word_q;
+      for (int bank = 0; bank < HASH_BANKS; bank++) begin
+        s4_hit_valid_q[bank] <= !s3_slot_q.job_first && entry_valid_q[bank][s3_idx_q[bank]];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry compare
+  // ==========================================================================
+
+  always_comb begin
+    position_hit     = '0;
+    position_dist    = '0;
+    position_ref_cap = '0;
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      bank_hit[bank] = s4_req_q[bank] && s4_hit_valid_q[bank] &&
+                       (table_rd_data[bank][31:0] == s4_word_q[bank]);
+      bank_dist[bank] = {s4_slot_q.pos[LEN_W-1:3], s4_sel_q[bank]} -
+                        table_rd_data[bank][ENTRY_W-1:32];
+      if (bank_hit[bank]) begin
+        position_hit[s4_sel_q[bank]] = 1'b1;
+        position_dist[s4_sel_q[bank]] = bank_dist[bank];
+        // The source position p - d is the stored position.
+        position_ref_cap[s4_sel_q[bank]] =
+            (table_rd_data[bank][ENTRY_W-1:35] == '0) ? {1'b0, table_rd_data[bank][34:32]} : 4'd8;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_kind_q <= SLOT_NONE;
+      s5_hit_q  <= '0;
+    end else if (step) begin
+      s5_kind_q <= s4_kind_q;
+      s5_hit_q  <= (s4_kind_q == SLOT_WINDOW) ? position_hit : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      s5_slot_q    <= s4_slot_q;
+      s5_data_q    <= s4_data_q;
+      s5_dist_q    <= position_dist;
+      s5_ref_cap_q <= position_ref_cap;
+    end
+  end
+
+  // ==========================================================================
+  // Qualification and history read addresses
+  // ==========================================================================
+
+  // The parser reads the 24 bytes at window bytes -8 to +15 shifted back by
+  // d, so every candidate of a window starts its view at 8w - 8 - d. Bank j
+  // holds the ring words whose index is j modulo 4.
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      position_qual[i] = s5_hit_q[i] && (s5_dist_q[i] <= LEN_W'(DIST_MAX));
+      view_base[i] = {s5_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
+                     s5_dist_q[i][DEF_WINDOW_LOG-1:0];
+      view_word[i] = view_base[i][DEF_WINDOW_LOG-1:3];
+    end
+  end
+
+  // View byte k sits at 8w - 8 + k and may join a match only inside the block.
+  always_comb begin
+    for (int k = 0; k < 24; k++) begin
+      window_limit[k] = (k < 32'(s5_slot_q.left) + 8);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ps_kind_q <= SLOT_NONE;
+      ps_qual_q <= '0;
+    end else if (step) begin
+      ps_kind_q <= s5_kind_q;
+      ps_qual_q <= position_qual;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      ps_slot_q    <= s5_slot_q;
+      ps_data_q    <= s5_data_q;
+      ps_ref_cap_q <= s5_ref_cap_q;
+      ps_limit_q   <= window_limit;
+      for (int i = 0; i < 8; i++) begin
+        ps_dist_q[i] <= s5_dist_q[i][DIST_W-1:0];
+        ps_ring_q[i] <= view_base[i][4:0];
+        for (int bank = 0; bank < 4; bank++) begin
+          ps_bank_addr_q[i][bank] <= view_word[i][RING_WORD_W-1:2] +
+                                     RING_BANK_W'(view_word[i][1:0] > 2'(bank));
+        end
+      end
+    end
+  end
+
+endmodule
