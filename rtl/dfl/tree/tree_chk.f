@@ -2,3 +2,4 @@
 // tree_chk.f : DEFLATE tree unit checkers
 // ============================================================================
 
+ade_dfl_tree_chk.sv

@@ -1,0 +1,121 @@
+// ============================================================================
+// ade_dfl_tree_chk.sv : tree builder assertions, bound into ade_dfl_tree
+// ============================================================================
+
+module ade_dfl_tree_chk
+  import ade_dfl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      blk_tree_valid,
+    input logic      blk_tree_ready,
+    input blk_desc_t blk_tree_desc,
+
+    input logic                        tree_enc_wr_en,
+    input logic                        tree_enc_wr_set,
+    input table_e                      tree_enc_wr_table,
+    input logic      [            8:0] tree_enc_wr_addr,
+    input logic      [CODE_BITS_W-1:0] tree_enc_wr_bits,
+    input logic                        tree_enc_valid,
+    input logic                        tree_enc_ready,
+    input enc_desc_t                   tree_enc_desc,
+    input logic                        enc_tree_set_free,
+    input logic                        enc_tree_set_free_id,
+
+    input logic [1:0] set_busy_q,
+    input logic       set_q,
+
+    input logic lit_code_valid,
+    input logic dist_code_valid,
+    input logic clen_code_valid,
+    input logic walk2_valid_q,
+    input logic walk2_dist_q,
+    input logic cwalk2_valid_q
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_desc_stable :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_valid && !tree_enc_ready |=> tree_enc_valid && $stable(
+      tree_enc_desc
+  ));
+
+  a_blk_desc_stable :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    blk_tree_valid && !blk_tree_ready |=> blk_tree_valid && $stable(
+      blk_tree_desc
+  ));
+
+  // ==========================================================================
+  // Table sets
+  // ==========================================================================
+
+  a_write_free_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_wr_en |-> tree_enc_wr_set == set_q && !set_busy_q[tree_enc_wr_set]
+  );
+
+  a_offer_free_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_valid |-> tree_enc_desc.set == set_q && !set_busy_q[set_q] && !tree_enc_wr_en
+  );
+
+  a_free_busy_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    enc_tree_set_free |-> set_busy_q[enc_tree_set_free_id]
+  );
+
+  // ==========================================================================
+  // Table entries
+  // ==========================================================================
+
+  a_write_addr :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_wr_en |->
+      (tree_enc_wr_table == TBL_LITLEN && tree_enc_wr_addr < 9'(LITLEN_SYMS)) ||
+      (tree_enc_wr_table == TBL_DIST && tree_enc_wr_addr < 9'(DIST_SYMS)) ||
+      (tree_enc_wr_table == TBL_HEADER && tree_enc_wr_addr < 9'(HDR_DEPTH))
+  );
+
+  a_write_bits :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_wr_en && tree_enc_wr_table != TBL_HEADER |-> tree_enc_wr_bits <= 5'd15
+  );
+
+  a_offer_header :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_valid |-> (tree_enc_desc.btype == BTYPE_DYNAMIC) == (tree_enc_desc.hdr_count != '0)
+  );
+
+  // ==========================================================================
+  // Walk alignment
+  // ==========================================================================
+
+  a_lit_walk :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) lit_code_valid == (walk2_valid_q && !walk2_dist_q)
+  );
+
+  a_dist_walk :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) dist_code_valid == (walk2_valid_q && walk2_dist_q)
+  );
+
+  a_clen_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) clen_code_valid == cwalk2_valid_q);
+
+endmodule
+
+bind ade_dfl_tree ade_dfl_tree_chk u_chk (.*);
