@@ -2,4 +2,8 @@
 // dec.f : DEFLATE dec unit
 // ============================================================================
 
+ade_dfl_dec_pkg.sv
+ade_dfl_dec_in.sv
+ade_dfl_dec_loop.sv
+ade_dfl_dec_build.sv
 ade_dfl_dec.sv

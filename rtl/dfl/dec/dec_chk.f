@@ -2,3 +2,4 @@
 // dec_chk.f : DEFLATE dec unit checkers
 // ============================================================================
 
+ade_dfl_dec_chk.sv
