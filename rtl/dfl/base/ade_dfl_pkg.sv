@@ -153,12 +153,12 @@ package ade_dfl_pkg;
   // Compress path transfers
   // ==========================================================================
 
-  // One sequence: a literal run, then a match of match_len bytes at dist. The
-  // last sequence of a block has match_len zero.
+  // One sequence: a literal run, then a match of match_len bytes at distance.
+  // The last sequence of a block has match_len zero.
   typedef struct packed {
     logic [BLK_LEN_W-1:0] lit_len;
     logic [BLK_LEN_W-1:0] match_len;
-    logic [DIST_W-1:0]    dist;
+    logic [DIST_W-1:0]    distance;
   } seq_t;
 
   localparam int SEQ_W = $bits(seq_t);
