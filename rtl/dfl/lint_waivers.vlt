@@ -20,3 +20,7 @@ lint_off -rule UNUSEDPARAM -file "*ade_dfl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'count'*"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'wr_ptr_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'rd_ptr_q'*"
+
+// The block transfers name their abort flag after the specification's term.
+// It clashes with a C++ library name only in Verilator's own output.
+lint_off -rule SYMRSVDWORD -file "*ade_dfl_pkg.sv" -match "*'abort'*"
