@@ -5,6 +5,7 @@
 #ifndef ADE_DFL_MODEL_H
 #define ADE_DFL_MODEL_H
 
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 

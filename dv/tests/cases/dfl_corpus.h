@@ -1,0 +1,17 @@
+// ============================================================================
+// dfl_corpus.h : seeded English-like text for the DEFLATE tests
+// ============================================================================
+
+#pragma once
+
+#include <cstddef>
+#include <cstdint>
+#include <vector>
+
+namespace dfl {
+
+// Prose of exactly the given length in lines of at most 72 columns, the same
+// for the same seed
+std::vector<uint8_t> corpus_text(uint64_t seed, size_t length);
+
+}  // namespace dfl
