@@ -85,7 +85,7 @@ TB_TEST(dfl_cmp_empty_one) {
 // Block boundaries
 // ============================================================================
 
-TB_TEST(dfl_cmp_block_edges) {
+TB_TEST(dfl_cmp_block_lengths) {
   const size_t block = block_bytes(env);
   set_backpressure(env, 0.9, 0.85);
   int index = 0;
@@ -107,7 +107,7 @@ TB_TEST(dfl_cmp_block_edges) {
 // ============================================================================
 
 // DF-05: 2^24 - 1 random bytes are sent stored, so OUT_BYTES passes 24 bits
-TB_TEST(dfl_cmp_max_len) {
+TB_TEST(dfl_df05_max_job) {
   set_backpressure(env, 1.0, 1.0);
   env.poll_gap_max = 64;
   const size_t length = (size_t{1} << 24) - 1;
@@ -144,12 +144,26 @@ TB_TEST(dfl_df01_back_to_back) {
     env.compress(to_bytes(seconds[i]));
   }
   env.run_until_idle();
+}
 
-  for (size_t i = 0; i < seconds.size(); i += 2) {
-    env.reset();
-    env.compress(to_bytes(seconds[i]));
+// The first job after reset meets memories that hold the random initial
+// state, or the bytes of a job from before the reset that ended with the
+// same line
+TB_TEST(dfl_df01_after_reset) {
+  const std::vector<std::string> firsts = {"abcdefg\nabcd", "abcdefg\nabcdefg\n", "x\nx\nx\nx\n",
+                                           "ab\nab\nabab\n"};
+  for (const std::string& text : firsts) {
+    env.compress(to_bytes(text));
     env.run_until_idle();
+    std::vector<uint8_t> before = text_bytes(90, 20000);
+    const std::string line = text.substr(0, text.find('\n') + 1);
+    std::copy(line.begin(), line.end(), before.end() - line.size());
+    env.compress(before);
+    env.run_until_idle();
+    env.reset(1 + static_cast<int>(env.random() % 4));
   }
+  env.compress(text_bytes(80, 40000));
+  env.run_until_idle();
 }
 
 // ============================================================================
@@ -160,7 +174,7 @@ TB_TEST(dfl_df01_back_to_back) {
 // lane of the last window of block 0 and of the first window of block 1. The
 // 8 bytes before each copy repeat the bytes before the source, to tempt a
 // backward extension across the block start.
-TB_TEST(dfl_df02_block_window) {
+TB_TEST(dfl_df02_block_edges) {
   const size_t block = block_bytes(env);
   env.in_valid_probability[kCompress] = 0.95;
   for (int first_window = 0; first_window < 2; ++first_window) {
@@ -187,7 +201,7 @@ TB_TEST(dfl_df02_block_window) {
 // DF-03: stored blocks that hold matches
 // ============================================================================
 
-TB_TEST(dfl_df03_stored_repeats) {
+TB_TEST(dfl_df03_stored_matches) {
   const size_t block = block_bytes(env);
   env.in_valid_probability[kCompress] = 0.95;
   for (int job = 0; job < 4; ++job) {

@@ -45,17 +45,17 @@ void report_rate(Env& env, const char* name, const JobRecord& record, bool enfor
 
 }  // namespace
 
-TB_TEST(dfl_perf_cmp_text) {
+TB_TEST(dfl_perf_deflate_text) {
   const JobRecord& record = run_alone(env, text_bytes(kTextSeed, kPerfBytes));
   report_rate(env, "compress, text corpus", record, true);
 }
 
-TB_TEST(dfl_perf_cmp_random) {
+TB_TEST(dfl_perf_deflate_random) {
   const JobRecord& record = run_alone(env, random_bytes(env.rng(), kPerfBytes));
   report_rate(env, "compress, random data", record, true);
 }
 
-TB_TEST(dfl_perf_ratio) {
+TB_TEST(dfl_perf_deflate_ratio) {
   const std::vector<uint8_t> input = text_bytes(kTextSeed, kPerfBytes);
   const JobRecord& record = run_alone(env, input);
   const size_t zlib_size = zlib_deflate(input, 1).size();
@@ -67,7 +67,7 @@ TB_TEST(dfl_perf_ratio) {
 
 // Bytes from 128 values with no repeat of 4 are sent as literal-only dynamic
 // blocks, the slowest case of the encoder. It is reported, not enforced.
-TB_TEST(dfl_perf_literal) {
+TB_TEST(dfl_perf_deflate_literal) {
   std::vector<uint8_t> input = random_bytes(env.rng(), 4 * (size_t{1} << env.params().block_log));
   for (uint8_t& byte : input) byte &= 0x7f;
   const JobRecord& record = run_alone(env, input);
