@@ -82,6 +82,36 @@ TB_TEST(dfl_cmp_empty_one) {
 }
 
 // ============================================================================
+// Cycle bound
+// ============================================================================
+
+// Jobs alone at full rate finish within 16,384 + job_in_len + beats cycles of
+// their first input beat. The completion is timed when the host reads it, a
+// few cycles after its push, so the check errs on the strict side.
+TB_TEST(dfl_cmp_cycle_bound) {
+  const size_t block = block_bytes(env);
+  set_backpressure(env, 1.0, 1.0);
+  env.poll_gap_max = 0;
+  env.axi_delay_max = 0;
+  env.axi_ready_probability = 1.0;
+  const size_t lengths[] = {0, 1, 100, block - 1, block, block + 1, 3 * block + 5};
+  for (size_t length : lengths) {
+    for (int content = 0; content < 3; ++content) {
+      const int id = env.compress(mixed_bytes(env, length, content));
+      env.run_until_idle();
+      const JobRecord& record = env.job(id);
+      const uint64_t beats = record.packet.size();
+      const uint64_t bound = 16384 + record.job.in_len + beats;
+      const uint64_t taken = record.cpl_cycle - record.first_in_cycle;
+      if (taken > bound) {
+        env.fail("job %d of %zu bytes: completion read %llu cycles after the first input beat, bound %llu", id,
+                 length, static_cast<unsigned long long>(taken), static_cast<unsigned long long>(bound));
+      }
+    }
+  }
+}
+
+// ============================================================================
 // Block boundaries
 // ============================================================================
 
