@@ -379,3 +379,90 @@ TB_TEST(dfl_regs_credit) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// ============================================================================
+// Read and write of one register in one cycle
+// ============================================================================
+
+// Address, data and read address are offered together on CTRL. A read taken
+// no later than the cycle in which the write's last channel is taken returns
+// the old value, a later one the new value.
+TB_TEST(dfl_regs_same_cycle) {
+  env.poll_completions = false;
+  env.run_until([&env] { return env.axi_idle(); }, 1000);
+  env.axi_external = true;
+  Vade_dfl_top* top = env.dut();
+
+  uint32_t value = 0x3;
+  const uint32_t writes[] = {0x301, 0x102, 0x203, 0x000, 0x303, 0x003, 0x101, 0x003};
+  for (int trial = 0; trial < 8; ++trial) {
+    const uint32_t next = writes[trial];
+    const int read_delay = trial % 4;  // cycles between the write offer and the read offer
+    bool aw_done = false, w_done = false, ar_done = false, b_done = false, r_done = false;
+    uint64_t write_cycle = 0, read_cycle = 0;
+    uint32_t read_value = 0;
+    uint64_t start = env.cycle();
+    env.sample_hook = [&]() {
+      const uint64_t now = env.cycle();
+      if (top->s_axil_awvalid && top->s_axil_awready) aw_done = true;
+      if (top->s_axil_wvalid && top->s_axil_wready) w_done = true;
+      if ((top->s_axil_awvalid && top->s_axil_awready) || (top->s_axil_wvalid && top->s_axil_wready)) {
+        if (aw_done && w_done) write_cycle = now;
+      }
+      if (top->s_axil_arvalid && top->s_axil_arready) {
+        ar_done = true;
+        read_cycle = now;
+      }
+      if (top->s_axil_bvalid && top->s_axil_bready) b_done = true;
+      if (top->s_axil_rvalid && top->s_axil_rready) {
+        r_done = true;
+        read_value = top->s_axil_rdata;
+      }
+    };
+    env.drive_hook = [&]() {
+      top->s_axil_awvalid = !aw_done;
+      top->s_axil_awaddr = kRegCtrl;
+      top->s_axil_wvalid = !w_done;
+      top->s_axil_wdata = next;
+      top->s_axil_wstrb = 0xf;
+      top->s_axil_arvalid = !ar_done && env.cycle() >= start + read_delay;
+      top->s_axil_araddr = kRegCtrl;
+      top->s_axil_bready = 1;
+      top->s_axil_rready = 1;
+    };
+    env.drive_hook();
+    env.run_until([&] { return b_done && r_done; }, 200);
+    env.sample_hook = nullptr;
+    env.drive_hook = [top]() {
+      top->s_axil_awvalid = 0;
+      top->s_axil_wvalid = 0;
+      top->s_axil_arvalid = 0;
+    };
+    env.drive_hook();
+    env.run_cycles(3);
+    if (!b_done || !r_done) {
+      env.fail("trial %d: the write or the read was not served", trial);
+      break;
+    }
+    const uint32_t expect = read_cycle <= write_cycle ? value : next;
+    std::printf("trial %d: write taken in cycle %llu, read in cycle %llu, read 0x%03x\n", trial,
+                static_cast<unsigned long long>(write_cycle - start), static_cast<unsigned long long>(read_cycle - start),
+                read_value);
+    if (read_value != expect) {
+      env.fail("trial %d: CTRL read 0x%03x, expected 0x%03x (write taken in cycle %llu, read in cycle %llu)", trial,
+               read_value, expect, static_cast<unsigned long long>(write_cycle),
+               static_cast<unsigned long long>(read_cycle));
+    }
+    value = next;
+  }
+  env.drive_hook = nullptr;
+  env.axi_external = false;
+  env.reg_write(kRegCtrl, 0x3);
+  env.poll_completions = true;
+  env.compress(text_bytes(7, 500));
+  env.run_until_idle();
+}
+
+}  // namespace tb
