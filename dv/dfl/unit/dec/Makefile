@@ -1,0 +1,66 @@
+# ============================================================================
+# Makefile : DEFLATE decoder unit testbench
+# ============================================================================
+
+HERE      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO      := $(abspath $(HERE)/../../../..)
+RTL       := $(REPO)/rtl
+DV        := $(REPO)/dv
+
+BUILD_DIR ?= /tmp/ade_build/dfl_unit_dec
+VERILATOR ?= verilator
+JOBS      ?= 2
+SEED      ?= 1
+
+# The project build passes its simulator's Verilator-compatible front end
+VERILATE  ?= $(or $(SIM_VERILATE),$(VERILATOR))
+
+# Default build and the smallest window
+BUILDS    := default min
+
+# ============================================================================
+# Sources
+# ============================================================================
+
+RTL_FILES  = -f $(RTL)/build_dfl_$(1).f \
+             -F $(RTL)/common/common.f \
+             -F $(RTL)/common/macros/macros.f \
+             -F $(RTL)/common/common_chk.f \
+             -F $(RTL)/dfl/base/base.f \
+             -F $(RTL)/dfl/dec/dec.f \
+             -F $(RTL)/dfl/dec/dec_chk.f \
+             $(HERE)/tb_dfl_dec.sv
+BUILD_DEFS = $(shell sed -n 's/^+define+\(ADE_[A-Z_]*\)=\([0-9]*\).*/-D\1=\2/p' \
+               $(RTL)/build_dfl_$(1).f)
+
+CPP_SRCS  := $(HERE)/tb_dfl_dec.cpp \
+             $(wildcard $(DV)/dfl/model/*.cpp) \
+             $(DV)/tests/cases/dfl_streams.cpp \
+             $(DV)/tests/cases/corpus.cpp
+INCLUDES  := -I$(DV)/dfl/model -I$(DV)/tests/cases
+
+VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_dec \
+             --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style \
+             -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+.PHONY: test clean $(BUILDS:%=run-%)
+
+test: $(BUILDS:%=run-%)
+
+$(BUILDS:%=run-%): run-%: $(BUILD_DIR)/%/Vtb_dfl_dec
+	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+$(BUILD_DIR)/%/Vtb_dfl_dec: $(CPP_SRCS) $(HERE)/tb_dfl_dec.sv $(wildcard $(RTL)/dfl/dec/*.sv) \
+                            $(RTL)/dfl/base/ade_dfl_pkg.sv $(RTL)/build_dfl_%.f
+	mkdir -p $(BUILD_DIR)/$*
+	$(VERILATE) $(VFLAGS) \
+	  -CFLAGS "-O2 -std=c++17 $(INCLUDES) $(call BUILD_DEFS,$*)" -LDFLAGS -lz \
+	  --Mdir $(BUILD_DIR)/$* -o Vtb_dfl_dec $(call RTL_FILES,$*) $(CPP_SRCS)
+
+clean:
+	rm -rf $(BUILD_DIR)
