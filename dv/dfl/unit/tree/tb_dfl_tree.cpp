@@ -275,14 +275,20 @@ class Generator {
   std::mt19937_64 rng_;
 };
 
-static Counts fibonacci_counts(int size, int terms, std::mt19937_64& rng) {
-  Counts counts(size, 1);
-  uint32_t a = 1, b = 1;
-  std::vector<int> order(size);
-  for (int i = 0; i < size; i++) order[i] = i;
+// A Fibonacci run from 1 and second (times scale) on terms symbols drawn from
+// the first span, and fill on every other symbol of the span
+static Counts fibonacci_counts(int size, int terms, std::mt19937_64& rng, uint32_t fill, int span,
+                               uint32_t second, uint32_t scale = 1) {
+  Counts counts(size, 0);
+  std::vector<int> order(span);
+  for (int i = 0; i < span; i++) {
+    order[i] = i;
+    counts[i] = fill;
+  }
   std::shuffle(order.begin(), order.end(), rng);
-  for (int i = 0; i < terms && i < size; i++) {
-    counts[order[i]] = a;
+  uint32_t a = 1, b = second;
+  for (int i = 0; i < terms && i < span; i++) {
+    counts[order[i]] = a * scale;
     uint32_t next = a + b;
     a = b;
     b = next;
@@ -336,6 +342,40 @@ static std::vector<Block> make_blocks(uint64_t seed, std::vector<Block>& directe
     job(list, gen.below(6) == 0);
   }
 
+  // Blocks whose type follows the bit position: after a block that leaves
+  // the position there, after an abort and after a final block
+  Generator pick(seed ^ 0xB17);
+  int sensitive = 0;
+  for (int tries = 0; tries < 20000 && sensitive < 12; tries++) {
+    Block prefix = pick.skewed(1 + pick.below(12), 1.0, 1 + pick.below(6), 1.0);
+    prefix.litlen[256] = 1;
+    dfl::BlockPlan first = dfl::plan_block(prefix.litlen, prefix.dist, prefix.bytes, 0);
+    uint64_t bits = first.btype == 0 ? first.stored_bits : first.btype == 1 ? first.fixed_bits : first.dynamic_bits;
+    int bit_pos = bits % 8;
+    Block block;
+    block.kind = "bit_position";
+    block.bytes = 20 + pick.below(20);
+    for (uint32_t i = 0; i < block.bytes; i++) block.litlen[144 + pick.below(112)]++;
+    block.litlen[256] = 1;
+    int at_zero = dfl::plan_block(block.litlen, block.dist, block.bytes, 0).btype;
+    int at_pos = dfl::plan_block(block.litlen, block.dist, block.bytes, bit_pos).btype;
+    if (at_zero == at_pos) continue;
+    prefix.kind = "bit_prefix";
+    switch (sensitive++ % 3) {
+      case 0:
+        job({prefix, block}, false);
+        break;
+      case 1:
+        job({prefix}, true);
+        job({block}, false);
+        break;
+      default:
+        job({prefix}, false);
+        job({block}, false);
+        break;
+    }
+  }
+
   // Aborts alone and back to back
   job({}, true);
   job({}, true);
@@ -379,18 +419,39 @@ static std::vector<Block> directed_blocks(uint64_t seed) {
   flat.kind = "flat_literals";
   list.push_back(flat);
 
-  // Every symbol used, with counts that pass the length limit
-  Counts lits = fibonacci_counts(256, 17, gen.rng());
-  Block deep_litlen = gen.with_pieces(Counts(kDist, 1), lits, "deep_litlen");
+  // Counts that pass the length limit. Literals alone on a Fibonacci run
+  // that end of block starts; every symbol of both alphabets with the
+  // distances on a scaled Fibonacci run; and every symbol with the
+  // literal/length alphabet past the limit, which needs more pieces than a
+  // block can hold, so its byte count is the block size.
+  Block deep_litlen;
+  deep_litlen.kind = "deep_litlen";
+  deep_litlen.litlen = fibonacci_counts(kLitlen, 18, gen.rng(), 0, 256, 2);
+  for (int s = 0; s < 256; s++) deep_litlen.bytes += deep_litlen.litlen[s];
   if (deep_litlen.bytes <= kBlockBytes) list.push_back(deep_litlen);
-  for (int terms : {14, 15, 16}) {
-    Counts dist = fibonacci_counts(kDist, terms, gen.rng());
-    Block deep_dist = gen.with_pieces(dist, Counts(256, 1), "deep_dist");
-    if (deep_dist.bytes <= kBlockBytes) list.push_back(deep_dist);
-  }
-  Counts few = fibonacci_counts(256, 14, gen.rng());
-  Block deep_both = gen.with_pieces(fibonacci_counts(kDist, 13, gen.rng()), few, "deep_both");
-  if (deep_both.bytes <= kBlockBytes) list.push_back(deep_both);
+
+  Block deep_dist;
+  deep_dist.kind = "deep_dist_all";
+  Counts dist = fibonacci_counts(kDist, 11, gen.rng(), 1, kDist, 2, 12);
+  uint32_t pieces = 0;
+  for (uint32_t count : dist) pieces += count;
+  deep_dist.dist = dist;
+  for (int s = 0; s < 256; s++) deep_dist.litlen[s] = 1;
+  for (int index = 0; index < 29; index++) deep_dist.litlen[257 + index] = pieces / 29;
+  deep_dist.litlen[257] += pieces % 29;
+  deep_dist.bytes = 256 + 3 * pieces;
+  deep_dist.seq_count = kSeqMax;
+  if (deep_dist.bytes <= kBlockBytes) list.push_back(deep_dist);
+
+  Block deep_all;
+  deep_all.kind = "deep_litlen_all";
+  deep_all.litlen = fibonacci_counts(kLitlen, 8, gen.rng(), 55, 256, 2);
+  for (int index = 0; index < 29; index++) deep_all.litlen[257 + index] = 44;
+  deep_all.dist.assign(kDist, 1);
+  deep_all.dist[0] += 29 * 44 - kDist;
+  deep_all.bytes = kBlockBytes;
+  deep_all.seq_count = kSeqMax;
+  list.push_back(deep_all);
 
   // Equal counts
   Block ties = gen.with_pieces(Counts(kDist, 4), Counts(256, 4), "ties_all");
@@ -778,13 +839,22 @@ int main(int argc, char** argv) {
     no_dist += used_dist == 0;
     single += used_dist == 1 || used_litlen == 1;
   }
+  int bit_position = 0;
+  for (const Block& block : blocks) bit_position += block.kind == "bit_position";
   printf("blocks %zu: stored %d fixed %d dynamic %d abort %d; dynamic with limit passed: "
-         "litlen %d dist %d clen %d; no distance %d; one used symbol %d\n",
+         "litlen %d dist %d clen %d; no distance %d; one used symbol %d; type set by the bit "
+         "position %d\n",
          blocks.size(), types[0], types[1], types[2], aborts, deep_litlen, deep_dist, deep_clen,
-         no_dist, single);
+         no_dist, single, bit_position);
+  if (plusarg(argc, argv, "+verbose=", 0))
+    for (const Block& block : blocks)
+      if (!block.abort)
+        printf("  %-14s bytes %5u type %d depth litlen %d dist %d final %d\n", block.kind.c_str(),
+               block.bytes, block.plan.btype, tree_depth(block.litlen), tree_depth(block.dist),
+               block.final_blk);
   int missing = 0;
   for (int count : {types[0], types[1], types[2], aborts, deep_litlen, deep_dist, deep_clen, no_dist,
-                    single})
+                    single, bit_position})
     missing += count == 0;
   if (missing) printf("FAIL %d coverage items have no block\n", missing);
 
