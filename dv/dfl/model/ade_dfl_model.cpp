@@ -199,12 +199,6 @@ class BitWriter {
 // Hash table and parse
 // ============================================================================
 
-struct Sequence {
-  uint32_t literals = 0;
-  uint32_t match_length = 0;
-  uint32_t distance = 0;
-};
-
 struct HashEntry {
   bool valid = false;
   uint16_t position = 0;
@@ -933,6 +927,43 @@ BlockPlan plan_block(const std::vector<uint32_t>& litlen_counts, const std::vect
 // Compress job
 // ============================================================================
 
+namespace {
+
+// Codes blocks [0, coded_blocks) of a job of job_in_len bytes
+void code_blocks(const Params& params, const std::vector<uint8_t>& input, uint32_t job_in_len,
+                 uint32_t coded_blocks, BitWriter& writer, std::vector<BlockTrace>* trace) {
+  const uint32_t block_bytes = 1u << params.block_log;
+  const uint32_t blocks = std::max<uint32_t>(1, (job_in_len + block_bytes - 1) / block_bytes);
+  Matcher matcher(params, input);
+  for (uint32_t block = 0; block < coded_blocks; ++block) {
+    const uint32_t start = block * block_bytes;
+    const uint32_t end = std::min(job_in_len, start + block_bytes);
+    const bool final_block = block + 1 == blocks;
+    const uint64_t bit_start = writer.bit_count();
+
+    std::vector<Sequence> sequences = matcher.parse_block(start, end);
+    BlockSymbols symbols = count_symbols(sequences, input, start);
+    BlockPlan plan = plan_block(symbols.litlen_counts, symbols.dist_counts, end - start,
+                                static_cast<int>(bit_start % 8));
+    encode_block(writer, plan, final_block, sequences, input, start, end);
+
+    if (trace) {
+      BlockTrace entry;
+      entry.start = start;
+      entry.bytes = end - start;
+      entry.final_block = final_block;
+      entry.bit_start = bit_start;
+      entry.sequences = std::move(sequences);
+      entry.litlen_counts = std::move(symbols.litlen_counts);
+      entry.dist_counts = std::move(symbols.dist_counts);
+      entry.plan = std::move(plan);
+      trace->push_back(std::move(entry));
+    }
+  }
+}
+
+}  // namespace
+
 Result compress(const Params& params, uint32_t job_in_len, const std::vector<Beat>& packet) {
   const Intake intake = take_packet(job_in_len, packet);
   Result result;
@@ -945,21 +976,8 @@ Result compress(const Params& params, uint32_t job_in_len, const std::vector<Bea
   uint32_t coded_blocks = blocks;
   if (intake.faulty) coded_blocks = std::min(blocks - 1, intake.fault_offset / block_bytes);
 
-  const std::vector<uint8_t>& input = intake.before;
-  Matcher matcher(params, input);
   BitWriter writer;
-  for (uint32_t block = 0; block < coded_blocks; ++block) {
-    const uint32_t start = block * block_bytes;
-    const uint32_t end = std::min(job_in_len, start + block_bytes);
-    const bool final_block = block + 1 == blocks;
-
-    const std::vector<Sequence> sequences = matcher.parse_block(start, end);
-    const BlockSymbols symbols = count_symbols(sequences, input, start);
-    const BlockPlan plan = plan_block(symbols.litlen_counts, symbols.dist_counts, end - start,
-                                      static_cast<int>(writer.bit_count() % 8));
-    encode_block(writer, plan, final_block, sequences, input, start, end);
-  }
-
+  code_blocks(params, intake.before, job_in_len, coded_blocks, writer, nullptr);
   if (intake.faulty) {
     result.status = ST_FRAMING;
   } else {
@@ -968,6 +986,16 @@ Result compress(const Params& params, uint32_t job_in_len, const std::vector<Bea
   result.out = writer.whole_bytes();
   result.out_bytes = static_cast<uint32_t>(result.out.size());
   return result;
+}
+
+std::vector<BlockTrace> compress_blocks(const Params& params, const std::vector<uint8_t>& input) {
+  const uint32_t length = static_cast<uint32_t>(input.size());
+  const uint32_t block_bytes = 1u << params.block_log;
+  const uint32_t blocks = std::max<uint32_t>(1, (length + block_bytes - 1) / block_bytes);
+  std::vector<BlockTrace> trace;
+  BitWriter writer;
+  code_blocks(params, input, length, blocks, writer, &trace);
+  return trace;
 }
 
 // ============================================================================

@@ -89,6 +89,7 @@ struct BlockPlan {
   uint64_t fixed_bits = 0;
   uint64_t dynamic_bits = 0;
   std::vector<uint8_t> litlen_len;   // 286 entries, of the chosen Huffman type
+                                     // (all four tables empty for stored)
   std::vector<uint16_t> litlen_code;
   std::vector<uint8_t> dist_len;     // 30 entries
   std::vector<uint16_t> dist_code;
@@ -99,6 +100,30 @@ struct BlockPlan {
 // counts; bit_pos: stream bit position of the block start modulo 8
 BlockPlan plan_block(const std::vector<uint32_t>& litlen_counts,
                      const std::vector<uint32_t>& dist_counts, uint32_t bytes, int bit_pos);
+
+// One parsed sequence: a literal run, then a match at distance. The last
+// sequence of a block has match_length zero.
+struct Sequence {
+  uint32_t literals = 0;
+  uint32_t match_length = 0;
+  uint32_t distance = 0;
+};
+
+// One block of a compress job as the matcher, block buffer and tree builder
+// see it
+struct BlockTrace {
+  uint32_t start = 0;
+  uint32_t bytes = 0;
+  bool final_block = false;
+  uint64_t bit_start = 0;                // stream bit position of BFINAL
+  std::vector<Sequence> sequences;
+  std::vector<uint32_t> litlen_counts;   // 286, end of block counted once
+  std::vector<uint32_t> dist_counts;     // 30
+  BlockPlan plan;                        // empty tables for a stored block
+};
+
+// Every block of a well-formed compress job of these bytes
+std::vector<BlockTrace> compress_blocks(const Params& params, const std::vector<uint8_t>& input);
 
 // Decoder events in stream order, before the copy engine's checks: literal
 // bytes and matches, and the decoder's own status at the end (never DISTANCE

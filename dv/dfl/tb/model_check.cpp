@@ -4,9 +4,11 @@
 
 #include <zlib.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstring>
+#include <functional>
 #include <random>
 #include <string>
 
@@ -230,6 +232,253 @@ void check_compress_suite(const dfl::Params& params, std::mt19937_64& rng) {
 
   // DF-06: stale hash entries over 64 KiB
   check_compress(params, stale_entries(rng), "stale hash entries");
+
+  // Code-length tree deeper than the limit by more than one level
+  if (params.block_log == 14) check_compress(params, dfl::deep_code_length_tree(), "deep code-length tree");
+}
+
+// ============================================================================
+// Parse and block structure
+// ============================================================================
+
+uint32_t word_at(const Bytes& input, size_t p) {
+  return input[p] | input[p + 1] << 8 | input[p + 2] << 16 | static_cast<uint32_t>(input[p + 3]) << 24;
+}
+
+// A second reading of the hash and parse rules, written apart from the model:
+// the table is indexed by the whole hash, whose low 3 bits are the bank.
+std::vector<std::vector<dfl::Sequence>> reference_parse(const dfl::Params& params, const Bytes& input) {
+  const size_t entries = size_t{1} << params.hash_log;
+  std::vector<int> valid(entries, 0);
+  std::vector<uint32_t> stored_position(entries, 0);
+  std::vector<uint32_t> stored_word(entries, 0);
+  const uint32_t dist_max = (1u << params.def_window_log) - 256;
+  const size_t block_bytes = size_t{1} << params.block_log;
+  const size_t length = input.size();
+  const size_t blocks = std::max<size_t>(1, (length + block_bytes - 1) / block_bytes);
+
+  std::vector<std::vector<dfl::Sequence>> parse(blocks);
+  for (size_t block = 0; block < blocks; ++block) {
+    const size_t s = block * block_bytes;
+    const size_t e = std::min(length, s + block_bytes);
+    size_t next = s;
+    for (size_t w = s / 8; 8 * w < e; ++w) {
+      std::vector<size_t> winners;
+      std::vector<uint32_t> winner_hash;
+      for (size_t p = 8 * w; p < 8 * w + 8; ++p) {
+        if (p + 4 > e) break;
+        const uint32_t hash = static_cast<uint32_t>(word_at(input, p) * 2654435761ull) >> (32 - params.hash_log);
+        bool bank_taken = false;
+        for (uint32_t other : winner_hash) bank_taken |= (other & 7) == (hash & 7);
+        if (bank_taken) continue;
+        winners.push_back(p);
+        winner_hash.push_back(hash);
+      }
+
+      // Every winner reads before any write of its window
+      std::vector<uint32_t> distance(winners.size(), 0);
+      for (size_t k = 0; k < winners.size(); ++k) {
+        const size_t p = winners[k];
+        const uint32_t hash = winner_hash[k];
+        const uint32_t word = word_at(input, p);
+        const uint32_t d = (static_cast<uint32_t>(p) - stored_position[hash]) & 0xFFFF;
+        if (valid[hash] && stored_word[hash] == word && d >= 1 && d <= std::min<size_t>(p, dist_max) &&
+            word_at(input, p - d) == word) {
+          distance[k] = d;
+        }
+      }
+      for (size_t k = 0; k < winners.size(); ++k) {
+        valid[winner_hash[k]] = 1;
+        stored_position[winner_hash[k]] = static_cast<uint32_t>(winners[k] & 0xFFFF);
+        stored_word[winner_hash[k]] = word_at(input, winners[k]);
+      }
+
+      if (next >= 8 * w + 8) continue;
+      for (size_t k = 0; k < winners.size(); ++k) {
+        const size_t p = winners[k];
+        const uint32_t d = distance[k];
+        if (d == 0 || p < next) continue;
+        size_t forward = 4;
+        while (p + forward < e && input[p + forward] == input[p + forward - d]) ++forward;
+        size_t back = 0;
+        const size_t back_limit = std::min(std::min<size_t>(8, p - next), std::min(p - s, p - d));
+        while (back < back_limit && input[p - back - 1] == input[p - d - back - 1]) ++back;
+        parse[block].push_back({static_cast<uint32_t>(p - back - next), static_cast<uint32_t>(forward + back), d});
+        next = p + forward;
+        break;
+      }
+    }
+    parse[block].push_back({static_cast<uint32_t>(e - next), 0, 0});
+  }
+  return parse;
+}
+
+bool same_sequences(const std::vector<dfl::Sequence>& a, const std::vector<dfl::Sequence>& b) {
+  if (a.size() != b.size()) return false;
+  for (size_t i = 0; i < a.size(); ++i) {
+    if (a[i].literals != b[i].literals || a[i].match_length != b[i].match_length || a[i].distance != b[i].distance) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// Parse, counts, sizes and bit positions of every block of one job
+std::vector<dfl::BlockTrace> check_blocks(const dfl::Params& params, const Bytes& input, const std::string& what) {
+  const std::string name = what + " (" + build_name(params) + ", " + std::to_string(input.size()) + " bytes)";
+  const std::vector<dfl::BlockTrace> trace = dfl::compress_blocks(params, input);
+  const auto reference = reference_parse(params, input);
+  const uint32_t dist_max = (1u << params.def_window_log) - 256;
+  expect(trace.size() == reference.size(), name + ": block count");
+
+  uint64_t bit_position = 0;
+  for (size_t b = 0; b < trace.size() && b < reference.size(); ++b) {
+    const dfl::BlockTrace& block = trace[b];
+    const std::string at = name + ", block " + std::to_string(b);
+    expect(same_sequences(block.sequences, reference[b]), at + ": parse equals the second reading");
+    expect(block.bit_start == bit_position, at + ": bit position");
+
+    // Sequences cover the block with real matches
+    std::vector<uint32_t> litlen(286, 0);
+    std::vector<uint32_t> dist(30, 0);
+    size_t offset = block.start;
+    bool sound = true;
+    for (const dfl::Sequence& seq : block.sequences) {
+      for (uint32_t i = 0; i < seq.literals; ++i) ++litlen[input[offset + i]];
+      offset += seq.literals;
+      if (seq.match_length == 0) continue;
+      sound &= seq.match_length >= 4 && seq.distance >= 1 && seq.distance <= dist_max && seq.distance <= offset;
+      for (uint32_t i = 0; sound && i < seq.match_length; ++i) {
+        sound &= input[offset + i] == input[offset + i - seq.distance];
+      }
+      uint32_t left = seq.match_length;
+      while (left > 0) {
+        const uint32_t piece = left > 258 ? (left - 258 >= 3 ? 258 : left - 3) : left;
+        sound &= piece >= 3;
+        int lsym = 285;
+        if (piece < 258) {
+          static const uint16_t base[29] = {3,  4,  5,  6,  7,  8,  9,  10, 11,  13,  15,  17,  19,  23, 27,
+                                            31, 35, 43, 51, 59, 67, 83, 99, 115, 131, 163, 195, 227, 258};
+          lsym = 257;
+          while (lsym < 284 && base[lsym - 256] <= piece) ++lsym;
+        }
+        ++litlen[lsym];
+        static const uint16_t dist_base[30] = {1,    2,    3,    4,    5,    7,     9,     13,    17,  25,
+                                               33,   49,   65,   97,   129,  193,   257,   385,   513, 769,
+                                               1025, 1537, 2049, 3073, 4097, 6145, 8193, 12289, 16385, 24577};
+        int dsym = 0;
+        while (dsym < 29 && dist_base[dsym + 1] <= seq.distance) ++dsym;
+        ++dist[dsym];
+        left -= piece;
+      }
+      offset += seq.match_length;
+    }
+    litlen[256] = 1;
+    expect(sound && offset == block.start + block.bytes, at + ": sequences are real matches that fill the block");
+    expect(litlen == block.litlen_counts && dist == block.dist_counts, at + ": symbol counts");
+
+    // Smallest size, stored before fixed before dynamic
+    const dfl::BlockPlan& plan = block.plan;
+    int best = 2;
+    if (plan.fixed_bits <= plan.dynamic_bits) best = 1;
+    if (plan.stored_bits <= std::min(plan.fixed_bits, plan.dynamic_bits)) best = 0;
+    expect(plan.btype == best, at + ": block type is the smallest");
+    const uint64_t bits[3] = {plan.stored_bits, plan.fixed_bits, plan.dynamic_bits};
+    bit_position += bits[plan.btype];
+  }
+
+  const dfl::Result result = dfl::compress(params, static_cast<uint32_t>(input.size()), dfl::make_packet(input));
+  expect(result.out.size() == (bit_position + 7) / 8, name + ": stream length is the sum of the block sizes");
+  return trace;
+}
+
+int stored_blocks_with_matches(const std::vector<dfl::BlockTrace>& trace) {
+  int count = 0;
+  for (const dfl::BlockTrace& block : trace) {
+    if (block.plan.btype == 0 && block.sequences.size() > 1) ++count;
+  }
+  return count;
+}
+
+void check_block_suite(const dfl::Params& params, std::mt19937_64& rng) {
+  const size_t block_bytes = size_t{1} << params.block_log;
+  for (size_t length = 0; length <= 100; ++length) {
+    check_blocks(params, dfl::corpus_text(length + 500, length), "text");
+    check_blocks(params, short_pattern(rng, length), "pattern");
+  }
+  for (int delta = -9; delta <= 9; ++delta) {
+    check_blocks(params, dfl::corpus_text(delta + 600, 2 * block_bytes + delta), "text at block boundary");
+    check_blocks(params, short_pattern(rng, 2 * block_bytes + delta), "pattern at block boundary");
+  }
+  check_blocks(params, dfl::corpus_text(9, 200000), "text");
+  check_blocks(params, long_runs(rng, 100000), "runs");
+  check_blocks(params, planted_repeats(rng, 100000, 40, 32), "random with dense repeats");
+  check_blocks(params, stale_entries(rng), "stale hash entries");
+
+  // DF-03
+  const auto trace = check_blocks(params, planted_repeats(rng, 5 * block_bytes + 77, 1500, 8), "planted repeats");
+  expect(stored_blocks_with_matches(trace) > 0,
+         "planted repeats (" + build_name(params) + "): some stored block holds a match");
+}
+
+// ============================================================================
+// Code construction
+// ============================================================================
+
+bool complete_code(const std::vector<uint8_t>& lengths) {
+  uint64_t sum = 0;
+  for (uint8_t length : lengths) {
+    if (length > 0) sum += uint64_t{1} << (15 - length);
+  }
+  return sum == (uint64_t{1} << 15);
+}
+
+void check_code_lengths(std::mt19937_64& rng) {
+  // Worked examples
+  expect(dfl::code_lengths({1, 1, 2}, 15) == std::vector<uint8_t>({2, 2, 1}), "code lengths of 1, 1, 2");
+  expect(dfl::code_lengths({0, 0, 0}, 7) == std::vector<uint8_t>({1, 1, 0}), "no used symbol");
+  expect(dfl::code_lengths({5, 0, 0}, 7) == std::vector<uint8_t>({1, 1, 0}), "symbol 0 alone");
+  expect(dfl::code_lengths({0, 0, 0, 9}, 7) == std::vector<uint8_t>({1, 0, 0, 1}), "symbol 3 alone");
+  expect(dfl::code_lengths({3, 3, 3, 3}, 7) == std::vector<uint8_t>({2, 2, 2, 2}), "equal counts");
+  expect(dfl::code_lengths({1, 1, 2, 3, 5, 8, 13, 21, 34}, 7) == std::vector<uint8_t>({7, 7, 7, 7, 5, 4, 3, 2, 1}),
+         "Fibonacci counts at limit 7");
+  expect(dfl::code_lengths({2, 1, 1}, 15) == std::vector<uint8_t>({1, 2, 2}), "equal counts by symbol number");
+
+  // Canonical codes of RFC 1951 3.2.2, sent from the most significant bit
+  const std::vector<uint16_t> codes = dfl::canonical_codes({3, 3, 3, 3, 3, 2, 4, 4});
+  const std::vector<uint16_t> expected = {0x2, 0x6, 0x1, 0x5, 0x3, 0x0, 0x7, 0xF};
+  expect(codes == expected, "canonical codes of the RFC 1951 example, bit-reversed");
+
+  // Random counts: complete, within the limit, longer codes for rarer symbols
+  int unsound = 0;
+  int first_unsound = -1;
+  for (int trial = 0; trial < 3000; ++trial) {
+    const int n = trial % 3 == 0 ? 286 : trial % 3 == 1 ? 30 : 19;
+    const int limit = n == 19 ? 7 : 15;
+    std::vector<uint32_t> counts(n, 0);
+    const int used = 2 + static_cast<int>(rng() % (n - 1));
+    const int shape = static_cast<int>(rng() % 3);
+    for (int i = 0; i < used; ++i) {
+      const int sym = static_cast<int>(rng() % n);
+      if (shape == 0) counts[sym] = 1 + rng() % 1000;
+      if (shape == 1) counts[sym] = 1u << (rng() % 20);
+      if (shape == 2) counts[sym] = 1 + rng() % 3;
+    }
+    if (std::count_if(counts.begin(), counts.end(), [](uint32_t c) { return c > 0; }) < 2) continue;
+    const std::vector<uint8_t> lengths = dfl::code_lengths(counts, limit);
+    bool sound = complete_code(lengths);
+    for (int a = 0; a < n; ++a) {
+      sound &= (counts[a] > 0) == (lengths[a] > 0) && lengths[a] <= limit;
+      for (int b = 0; b < n; ++b) {
+        if (counts[a] > 0 && counts[b] > 0 && counts[a] < counts[b]) sound &= lengths[a] >= lengths[b];
+      }
+    }
+    if (!sound && first_unsound < 0) first_unsound = trial;
+    unsound += !sound;
+  }
+  expect(unsound == 0, "code lengths of random counts: " + std::to_string(unsound) +
+                           " of 3000 sets give no complete code within the limit, first in trial " +
+                           std::to_string(first_unsound));
 }
 
 // ============================================================================
@@ -481,6 +730,419 @@ void check_hostile(std::mt19937_64& rng) {
 }
 
 // ============================================================================
+// Hand-made streams
+// ============================================================================
+
+class StreamWriter {
+ public:
+  void bits(uint32_t value, int count) {
+    for (int i = 0; i < count; ++i) {
+      if (count_ % 8 == 0) bytes_.push_back(0);
+      bytes_.back() |= static_cast<uint8_t>(((value >> i) & 1) << (count_ % 8));
+      ++count_;
+    }
+  }
+
+  // Huffman codes go most significant bit first
+  void code(uint32_t code, int length) {
+    for (int i = length - 1; i >= 0; --i) bits((code >> i) & 1, 1);
+  }
+
+  void symbol(const std::vector<uint8_t>& lengths, int sym) {
+    const std::vector<uint16_t> reversed = dfl::canonical_codes(lengths);
+    bits(reversed[sym], lengths[sym]);
+  }
+
+  const Bytes& bytes() const { return bytes_; }
+
+ private:
+  Bytes bytes_;
+  size_t count_ = 0;
+};
+
+const uint8_t kClenOrder[19] = {16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15};
+
+struct Token {
+  int symbol;
+  uint32_t extra;
+};
+
+// BFINAL, BTYPE 2 and a dynamic header from explicit run-length tokens
+void dynamic_header(StreamWriter& writer, int hlit, int hdist, const std::vector<uint8_t>& clen_lengths,
+                    const std::vector<Token>& tokens) {
+  int hclen = 4;
+  for (int i = 0; i < 19; ++i) {
+    if (clen_lengths[kClenOrder[i]] > 0) hclen = std::max(hclen, i + 1);
+  }
+  writer.bits(1, 1);
+  writer.bits(2, 2);
+  writer.bits(hlit - 257, 5);
+  writer.bits(hdist - 1, 5);
+  writer.bits(hclen - 4, 4);
+  for (int i = 0; i < hclen; ++i) writer.bits(clen_lengths[kClenOrder[i]], 3);
+  for (const Token& token : tokens) {
+    writer.symbol(clen_lengths, token.symbol);
+    if (token.symbol == 16) writer.bits(token.extra, 2);
+    if (token.symbol == 17) writer.bits(token.extra, 3);
+    if (token.symbol == 18) writer.bits(token.extra, 7);
+  }
+}
+
+// Tokens for a list of lengths, each sent alone, zeros in runs of 18 and 17
+std::vector<Token> plain_tokens(const std::vector<uint8_t>& lengths) {
+  std::vector<Token> tokens;
+  for (size_t i = 0; i < lengths.size();) {
+    if (lengths[i] != 0) {
+      tokens.push_back({lengths[i++], 0});
+      continue;
+    }
+    size_t run = 0;
+    while (i + run < lengths.size() && lengths[i + run] == 0 && run < 138) ++run;
+    if (run >= 11) {
+      tokens.push_back({18, static_cast<uint32_t>(run - 11)});
+    } else if (run >= 3) {
+      tokens.push_back({17, static_cast<uint32_t>(run - 3)});
+    } else {
+      for (size_t k = 0; k < run; ++k) tokens.push_back({0, 0});
+    }
+    i += run;
+  }
+  return tokens;
+}
+
+// Code-length code with every symbol used here: lengths 1, 2, 3, 8 and 0,
+// 16, 17 and 18, all of length 3
+std::vector<uint8_t> clen_code() {
+  std::vector<uint8_t> lengths(19, 0);
+  for (int sym : {0, 1, 2, 3, 8, 16, 17, 18}) lengths[sym] = 3;
+  return lengths;
+}
+
+struct Directed {
+  std::string name;
+  Bytes stream;
+  int status;
+  Bytes out;
+};
+
+std::vector<Directed> directed_streams() {
+  std::vector<Directed> cases;
+  const std::vector<uint8_t> clen = clen_code();
+
+  // Literal/length and distance lengths with a body written by the caller
+  auto dynamic = [&](const std::vector<uint8_t>& litlen, const std::vector<uint8_t>& dist,
+                     const std::function<void(StreamWriter&)>& body) {
+    StreamWriter writer;
+    std::vector<uint8_t> all = litlen;
+    all.insert(all.end(), dist.begin(), dist.end());
+    dynamic_header(writer, static_cast<int>(litlen.size()), static_cast<int>(dist.size()), clen, plain_tokens(all));
+    body(writer);
+    return writer.bytes();
+  };
+
+  // Block types
+  cases.push_back({"BTYPE 3", {0x07}, dfl::ST_BLOCK_TYPE, {}});
+  cases.push_back({"stored LEN and NLEN disagree", {0x01, 0x03, 0x00, 0x00, 0x00, 'a', 'b', 'c'}, dfl::ST_STORED, {}});
+  cases.push_back({"stored block", {0x01, 0x03, 0x00, 0xFC, 0xFF, 'a', 'b', 'c'}, dfl::ST_OK, {'a', 'b', 'c'}});
+
+  // HLIT and HDIST out of range, found before the missing lengths
+  {
+    StreamWriter writer;
+    writer.bits(1, 1);
+    writer.bits(2, 2);
+    writer.bits(30, 5);
+    writer.bits(0, 5);
+    writer.bits(0, 4);
+    cases.push_back({"HLIT 287", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+  {
+    StreamWriter writer;
+    writer.bits(1, 1);
+    writer.bits(2, 2);
+    writer.bits(0, 5);
+    writer.bits(30, 5);
+    writer.bits(0, 4);
+    cases.push_back({"HDIST 31", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+
+  // Code-length code incomplete and over-subscribed
+  {
+    StreamWriter writer;
+    std::vector<uint8_t> lengths(19, 0);
+    lengths[16] = 1;
+    dynamic_header(writer, 257, 1, lengths, {});
+    cases.push_back({"code-length code with one code", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+  {
+    StreamWriter writer;
+    std::vector<uint8_t> lengths(19, 0);
+    lengths[16] = 1;
+    lengths[17] = 1;
+    lengths[18] = 1;
+    dynamic_header(writer, 257, 1, lengths, {});
+    cases.push_back({"code-length code over-subscribed", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+  {
+    StreamWriter writer;
+    dynamic_header(writer, 257, 1, std::vector<uint8_t>(19, 0), {});
+    cases.push_back({"code-length code empty", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+
+  // Repeat first, and a run past HLIT + HDIST
+  {
+    StreamWriter writer;
+    dynamic_header(writer, 257, 1, clen, {{16, 0}});
+    cases.push_back({"repeat as the first length", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+  {
+    StreamWriter writer;
+    dynamic_header(writer, 257, 1, clen, {{18, 127}, {18, 127}, {18, 0}});
+    cases.push_back({"zero run past HLIT + HDIST", writer.bytes(), dfl::ST_HEADER, {}});
+  }
+
+  // Literal/length code checks once every length is read
+  {
+    std::vector<uint8_t> litlen(257, 8);
+    litlen[256] = 0;
+    cases.push_back({"no code for end of block", dynamic(litlen, {1, 1}, [](StreamWriter&) {}), dfl::ST_HEADER, {}});
+  }
+  {
+    std::vector<uint8_t> litlen(257, 8);
+    cases.push_back({"literal/length code over-subscribed", dynamic(litlen, {1, 1}, [](StreamWriter&) {}),
+                     dfl::ST_HEADER, {}});
+  }
+  {
+    std::vector<uint8_t> litlen(257, 0);
+    litlen['a'] = 2;
+    litlen[256] = 2;
+    cases.push_back({"literal/length code incomplete with two codes", dynamic(litlen, {1, 1}, [](StreamWriter&) {}),
+                     dfl::ST_HEADER, {}});
+  }
+  {
+    std::vector<uint8_t> dist(2, 0);
+    dist[0] = 2;
+    std::vector<uint8_t> litlen(257, 0);
+    litlen[256] = 1;
+    litlen['a'] = 1;
+    cases.push_back({"distance code with one code of 2 bits", dynamic(litlen, dist, [](StreamWriter&) {}),
+                     dfl::ST_HEADER, {}});
+  }
+
+  // A single code of one bit, and an empty distance code
+  {
+    std::vector<uint8_t> litlen(257, 0);
+    litlen[256] = 1;
+    const std::vector<uint8_t> dist(1, 0);
+    cases.push_back({"end of block as the only code",
+                     dynamic(litlen, dist, [&](StreamWriter& w) { w.symbol(litlen, 256); }), dfl::ST_OK, {}});
+    cases.push_back({"unmatched bit of a single code", dynamic(litlen, dist, [&](StreamWriter& w) { w.bits(1, 1); }),
+                     dfl::ST_SYMBOL, {}});
+  }
+  {
+    std::vector<uint8_t> litlen(258, 0);
+    litlen['a'] = 2;
+    litlen[256] = 2;
+    litlen[257] = 1;
+    const std::vector<uint8_t> dist(1, 0);
+    cases.push_back({"literals with an empty distance code",
+                     dynamic(litlen, dist,
+                             [&](StreamWriter& w) {
+                               w.symbol(litlen, 'a');
+                               w.symbol(litlen, 'a');
+                               w.symbol(litlen, 256);
+                             }),
+                     dfl::ST_OK,
+                     {'a', 'a'}});
+    cases.push_back({"match with an empty distance code",
+                     dynamic(litlen, dist,
+                             [&](StreamWriter& w) {
+                               w.symbol(litlen, 'a');
+                               w.symbol(litlen, 257);
+                               w.bits(0, 8);
+                             }),
+                     dfl::ST_SYMBOL,
+                     {'a'}});
+    const std::vector<uint8_t> one_dist = {1};
+    cases.push_back({"distance code of one code",
+                     dynamic(litlen, one_dist,
+                             [&](StreamWriter& w) {
+                               w.symbol(litlen, 'a');
+                               w.symbol(litlen, 257);
+                               w.bits(0, 1);
+                               w.symbol(litlen, 256);
+                             }),
+                     dfl::ST_OK,
+                     {'a', 'a', 'a', 'a'}});
+    cases.push_back({"unmatched bit of a single distance code",
+                     dynamic(litlen, one_dist,
+                             [&](StreamWriter& w) {
+                               w.symbol(litlen, 'a');
+                               w.symbol(litlen, 257);
+                               w.bits(1, 1);
+                               w.bits(0, 8);
+                             }),
+                     dfl::ST_SYMBOL,
+                     {'a'}});
+  }
+
+  // Fixed code symbols with no meaning, and a distance before any output
+  const std::vector<uint8_t> fixed_litlen = [] {
+    std::vector<uint8_t> lengths(288);
+    for (int sym = 0; sym < 288; ++sym) lengths[sym] = sym < 144 ? 8 : sym < 256 ? 9 : sym < 280 ? 7 : 8;
+    return lengths;
+  }();
+  const std::vector<uint8_t> fixed_dist(32, 5);
+  auto fixed = [&](const std::function<void(StreamWriter&)>& body) {
+    StreamWriter writer;
+    writer.bits(1, 1);
+    writer.bits(1, 2);
+    body(writer);
+    return writer.bytes();
+  };
+  for (int sym : {286, 287}) {
+    cases.push_back({"fixed literal/length symbol " + std::to_string(sym), fixed([&](StreamWriter& w) {
+                       w.symbol(fixed_litlen, 'x');
+                       w.symbol(fixed_litlen, sym);
+                       w.bits(0, 16);
+                     }),
+                     dfl::ST_SYMBOL, {'x'}});
+  }
+  for (int sym : {30, 31}) {
+    cases.push_back({"fixed distance symbol " + std::to_string(sym), fixed([&](StreamWriter& w) {
+                       w.symbol(fixed_litlen, 'x');
+                       w.symbol(fixed_litlen, 257);
+                       w.symbol(fixed_dist, sym);
+                       w.bits(0, 16);
+                     }),
+                     dfl::ST_SYMBOL, {'x'}});
+  }
+  cases.push_back({"distance before any output", fixed([&](StreamWriter& w) {
+                     w.symbol(fixed_litlen, 257);
+                     w.symbol(fixed_dist, 0);
+                     w.symbol(fixed_litlen, 256);
+                   }),
+                   dfl::ST_DISTANCE, {}});
+  cases.push_back({"distance one past the output", fixed([&](StreamWriter& w) {
+                     w.symbol(fixed_litlen, 'x');
+                     w.symbol(fixed_litlen, 'y');
+                     w.symbol(fixed_litlen, 257);
+                     w.symbol(fixed_dist, 2);
+                     w.symbol(fixed_litlen, 256);
+                   }),
+                   dfl::ST_DISTANCE, {'x', 'y'}});
+  cases.push_back({"distance equal to the output", fixed([&](StreamWriter& w) {
+                     w.symbol(fixed_litlen, 'x');
+                     w.symbol(fixed_litlen, 'y');
+                     w.symbol(fixed_litlen, 257);
+                     w.symbol(fixed_dist, 1);
+                     w.symbol(fixed_litlen, 256);
+                   }),
+                   dfl::ST_OK, {'x', 'y', 'x', 'y', 'x'}});
+  return cases;
+}
+
+void check_directed(std::mt19937_64& rng) {
+  const dfl::Params params = default_build();
+  for (const Directed& item : directed_streams()) {
+    const uint32_t in_len = static_cast<uint32_t>(item.stream.size());
+    const dfl::Result result = dfl::decompress(params, in_len, 1000, dfl::make_packet(item.stream));
+    expect(result.status == item.status,
+           item.name + ": " + dfl::status_name(result.status) + ", expected " + dfl::status_name(item.status));
+    expect(result.out == item.out, item.name + ": bytes sent");
+    const dfl::DecodeTrace trace = dfl::decode_events(params, in_len, dfl::make_packet(item.stream));
+    if (item.status != dfl::ST_DISTANCE && item.status != dfl::ST_OVERRUN) {
+      expect(trace.status == item.status, item.name + ": decoder status");
+    }
+    compare_with_zlib(params, item.stream, item.name);
+
+    // Every cut before the end is TRUNCATED unless an error comes first
+    for (size_t cut = 1; cut < item.stream.size(); ++cut) {
+      const Bytes part(item.stream.begin(), item.stream.begin() + cut);
+      const dfl::Result cut_result = dfl::decompress(params, static_cast<uint32_t>(cut), 1000, dfl::make_packet(part));
+      expect(cut_result.status == dfl::ST_TRUNCATED || cut_result.status == item.status,
+             item.name + " cut to " + std::to_string(cut) + ": " + dfl::status_name(cut_result.status));
+      compare_with_zlib(params, part, item.name + " cut to " + std::to_string(cut));
+    }
+  }
+  (void)rng;
+}
+
+// ============================================================================
+// Decompress framing
+// ============================================================================
+
+void check_decompress_framing(std::mt19937_64& rng) {
+  const dfl::Params params = default_build();
+  const Bytes input = dfl::corpus_text(21, 3000);
+  for (int level : {0, 6}) {
+    const Bytes stream = zlib_deflate(input, level, Z_DEFAULT_STRATEGY);
+    const uint32_t n = static_cast<uint32_t>(stream.size());
+    const std::string base = "decompress framing, level " + std::to_string(level);
+    auto run = [&](uint32_t in_len, const std::vector<dfl::Beat>& packet) {
+      return dfl::decompress(params, in_len, 100000, packet);
+    };
+
+    // Early end: tlast on an earlier beat
+    {
+      std::vector<dfl::Beat> packet = dfl::make_packet(stream);
+      const size_t beat = packet.size() / 2;
+      packet.resize(beat + 1);
+      packet[beat].last = true;
+      const dfl::Result result = run(n, packet);
+      expect(result.status == dfl::ST_FRAMING && is_prefix(result.out, input), base + ": early end");
+      expect(result.in_bytes == 8 * (beat + 1), base + ": early end IN_BYTES");
+    }
+
+    // Late end: every byte there, tlast one beat late
+    {
+      std::vector<dfl::Beat> packet = dfl::make_packet(stream);
+      packet.back().last = false;
+      dfl::Beat extra;
+      extra.keep = 0xFF;
+      extra.last = true;
+      packet.push_back(extra);
+      const dfl::Result result = run(n, packet);
+      expect(result.status == dfl::ST_FRAMING && result.out == input, base + ": late end sends every byte");
+      expect(result.in_bytes == n + 8, base + ": late end IN_BYTES");
+    }
+
+    // Bad tkeep in the middle: the bytes before it only
+    for (uint8_t keep : {uint8_t{0x00}, uint8_t{0x05}, uint8_t{0x0F}}) {
+      std::vector<dfl::Beat> packet = dfl::make_packet(stream);
+      const size_t beat = 1 + rng() % (packet.size() - 2);
+      packet[beat].keep = keep;
+      const dfl::Result result = run(n, packet);
+      const Bytes before(stream.begin(), stream.begin() + 8 * beat);
+      const dfl::Result alone = run(static_cast<uint32_t>(before.size()), dfl::make_packet(before));
+      expect(result.status == dfl::ST_FRAMING && result.out == alone.out,
+             base + ": tkeep " + std::to_string(keep) + " at beat " + std::to_string(beat));
+    }
+
+    // More bytes than the job length in the last beat
+    {
+      const dfl::Result result = run(n - 1, dfl::make_packet(stream));
+      expect(result.status == dfl::ST_FRAMING && result.in_bytes == n, base + ": last beat over the job length");
+    }
+
+    // A faulty beat after the whole stream: TRAILING when a whole byte is usable
+    {
+      Bytes padded = stream;
+      while (padded.size() % 8) padded.push_back(0);
+      std::vector<dfl::Beat> packet = dfl::make_packet(padded);
+      packet.back().last = false;
+      dfl::Beat bad;
+      bad.keep = 0x05;
+      bad.last = true;
+      packet.push_back(bad);
+      const dfl::Result result = run(static_cast<uint32_t>(padded.size() + 8), packet);
+      const int expected = padded.size() > stream.size() ? dfl::ST_TRAILING : dfl::ST_FRAMING;
+      expect(result.status == expected && result.out == input,
+             base + ": faulty beat after the stream gives " + dfl::status_name(expected));
+    }
+  }
+}
+
+// ============================================================================
 // Size against zlib and run time
 // ============================================================================
 
@@ -513,12 +1175,16 @@ void report_ratio_and_speed(std::mt19937_64& rng) {
 
 int main() {
   std::mt19937_64 rng(20261220);
+  check_code_lengths(rng);
   for (const dfl::Params& params : {default_build(), min_build()}) {
     check_compress_suite(params, rng);
+    check_block_suite(params, rng);
     check_compress_framing(params, rng);
   }
   check_zlib_streams(rng);
   check_hostile(rng);
+  check_directed(rng);
+  check_decompress_framing(rng);
   report_ratio_and_speed(rng);
   std::printf("%s: model_check, %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;

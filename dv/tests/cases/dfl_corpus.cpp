@@ -4,7 +4,9 @@
 
 #include "dfl_corpus.h"
 
+#include <algorithm>
 #include <string>
+#include <unordered_set>
 
 namespace dfl {
 
@@ -167,6 +169,76 @@ std::vector<uint8_t> corpus_text(uint64_t seed, size_t length) {
 
   text.resize(length);
   return std::vector<uint8_t>(text.begin(), text.end());
+}
+
+// ============================================================================
+// Deep code-length tree
+// ============================================================================
+
+// Literal code lengths 4 to 13 with these symbol numbers form a complete code
+// together with end of block (length 13). With counts of 2^(13 - length) the
+// Huffman lengths are exactly these. The run-length symbols of the lengths
+// then have counts whose tree is 10 deep against the code-length limit of 7.
+std::vector<uint8_t> deep_code_length_tree() {
+  const int symbols_of_length[14] = {0, 0, 0, 0, 1, 1, 13, 34, 66, 62, 49, 18, 7, 1};
+
+  // Lengths laid out so that no value repeats next to itself
+  std::vector<int> pool;
+  for (int length = 13; length >= 4; --length) pool.insert(pool.end(), symbols_of_length[length], length);
+  std::stable_sort(pool.begin(), pool.end(), [&](int a, int b) {
+    return symbols_of_length[a] > symbols_of_length[b];
+  });
+  std::vector<int> spread(pool.size());
+  size_t slot = 0;
+  for (int value : pool) {
+    spread[slot] = value;
+    slot += 2;
+    if (slot >= spread.size()) slot = 1;
+  }
+
+  // One run of three zeros and one lone zero, away from each other
+  std::vector<int> lengths;
+  for (size_t i = 0; i < spread.size(); ++i) {
+    if (i == 40) lengths.insert(lengths.end(), {0, 0, 0});
+    if (i == 200) lengths.push_back(0);
+    lengths.push_back(spread[i]);
+  }
+
+  // Bytes with unique 4-byte sequences, drawn in proportion to what is left
+  std::vector<uint32_t> remaining(256, 0);
+  size_t total = 0;
+  for (int byte = 0; byte < 256; ++byte) {
+    if (lengths[byte] > 0) remaining[byte] = 1u << (13 - lengths[byte]);
+    total += remaining[byte];
+  }
+  for (uint64_t seed = 1;; ++seed) {
+    Rng rng(seed);
+    std::vector<uint32_t> left = remaining;
+    std::unordered_set<uint32_t> seen;
+    std::vector<uint8_t> bytes;
+    size_t left_total = total;
+    bool stuck = false;
+    while (bytes.size() < total && !stuck) {
+      stuck = true;
+      for (int attempt = 0; attempt < 64; ++attempt) {
+        uint64_t pick_at = rng.next() % left_total;
+        int byte = 0;
+        while (pick_at >= left[byte]) pick_at -= left[byte++];
+        if (bytes.size() >= 3) {
+          const size_t n = bytes.size();
+          const uint32_t word = bytes[n - 3] | bytes[n - 2] << 8 | bytes[n - 1] << 16 | static_cast<uint32_t>(byte) << 24;
+          if (seen.count(word)) continue;
+          seen.insert(word);
+        }
+        bytes.push_back(static_cast<uint8_t>(byte));
+        --left[byte];
+        --left_total;
+        stuck = false;
+        break;
+      }
+    }
+    if (!stuck) return bytes;
+  }
 }
 
 }  // namespace dfl

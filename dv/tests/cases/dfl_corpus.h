@@ -14,4 +14,8 @@ namespace dfl {
 // for the same seed
 std::vector<uint8_t> corpus_text(uint64_t seed, size_t length);
 
+// One block of 8,191 literals whose code-length code has leaves two levels
+// past the 7-bit limit; no 4-byte sequence repeats, so nothing matches
+std::vector<uint8_t> deep_code_length_tree();
+
 }  // namespace dfl
