@@ -383,6 +383,16 @@ std::vector<dfl::BlockTrace> check_blocks(const dfl::Params& params, const Bytes
     if (plan.fixed_bits <= plan.dynamic_bits) best = 1;
     if (plan.stored_bits <= std::min(plan.fixed_bits, plan.dynamic_bits)) best = 0;
     expect(plan.btype == best, at + ": block type is the smallest");
+    uint64_t fixed_bits = 3;
+    for (int sym = 0; sym < 286; ++sym) {
+      static const uint8_t length_extra[29] = {0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2,
+                                               2, 3, 3, 3, 3, 4, 4, 4, 4, 5, 5, 5, 5, 0};
+      const int code = sym < 144 ? 8 : sym < 256 ? 9 : sym < 280 ? 7 : 8;
+      fixed_bits += static_cast<uint64_t>(litlen[sym]) * (code + (sym > 256 ? length_extra[sym - 257] : 0));
+    }
+    for (int sym = 0; sym < 30; ++sym) fixed_bits += static_cast<uint64_t>(dist[sym]) * (5 + (sym < 4 ? 0 : sym / 2 - 1));
+    const uint64_t stored_bits = 3 + (8 - (bit_position + 3) % 8) % 8 + 32 + 8 * static_cast<uint64_t>(block.bytes);
+    expect(plan.fixed_bits == fixed_bits && plan.stored_bits == stored_bits, at + ": stored and fixed sizes");
     const uint64_t bits[3] = {plan.stored_bits, plan.fixed_bits, plan.dynamic_bits};
     bit_position += bits[plan.btype];
   }
@@ -485,37 +495,93 @@ void check_code_lengths(std::mt19937_64& rng) {
 // Compress framing
 // ============================================================================
 
-// A faulty beat in block k: the output is the whole bytes of blocks before it
+// A faulty beat: the whole bytes of the blocks that end at or before its first
+// byte, never the final block
+void expect_compress_fault(const dfl::Params& params, const Bytes& input, uint32_t job_in_len,
+                           const std::vector<dfl::Beat>& packet, size_t fault_offset, const std::string& name) {
+  const Bytes job(input.begin(), input.begin() + job_in_len);
+  const std::vector<dfl::BlockTrace> trace = dfl::compress_blocks(params, job);
+  const dfl::Result full = dfl::compress(params, job_in_len, dfl::make_packet(job));
+  const size_t coded = std::min(trace.size() - 1, fault_offset >> params.block_log);
+  const Bytes expected(full.out.begin(), full.out.begin() + trace[coded].bit_start / 8);
+
+  uint32_t in_bytes = 0;
+  for (const dfl::Beat& beat : packet) {
+    in_bytes += __builtin_popcount(beat.keep);
+    if (beat.last) break;
+  }
+
+  const dfl::Result result = dfl::compress(params, job_in_len, packet);
+  const std::string at = name + " (" + build_name(params) + ")";
+  expect(result.status == dfl::ST_FRAMING, at + ": FRAMING");
+  expect(result.out == expected, at + ": whole bytes of " + std::to_string(coded) + " blocks");
+  expect(result.out_bytes == expected.size(), at + ": OUT_BYTES");
+  expect(result.in_bytes == in_bytes, at + ": IN_BYTES");
+  expect(result.crc == zlib_crc(Bytes(input.begin(), input.begin() + fault_offset)), at + ": CRC");
+  if (coded > 0) {
+    const Inflated inflated = zlib_inflate(result.out, job_in_len);
+    expect(!inflated.ok && is_prefix(inflated.out, job), at + ": zlib sees a cut prefix");
+  }
+}
+
 void check_compress_framing(const dfl::Params& params, std::mt19937_64& rng) {
   const size_t block_bytes = size_t{1} << params.block_log;
   const Bytes input = dfl::corpus_text(31, 3 * block_bytes + 500);
   const uint32_t length = static_cast<uint32_t>(input.size());
-  const dfl::Result full = dfl::compress(params, length, dfl::make_packet(input));
+  const size_t beats = (length + 7) / 8;
 
-  for (int trial = 0; trial < 12; ++trial) {
+  // Faulty beats at block boundaries, next to them and at random
+  std::vector<size_t> faulty_beats = {0, 1};
+  for (size_t block = 1; block <= 3; ++block) {
+    const size_t first = block * block_bytes / 8;
+    faulty_beats.insert(faulty_beats.end(), {first - 1, first, first + 1});
+  }
+  for (int i = 0; i < 4; ++i) faulty_beats.push_back(rng() % (beats - 1));
+
+  for (size_t beat : faulty_beats) {
+    const std::string where = "compress, beat " + std::to_string(beat);
+    const size_t offset = 8 * beat;
+
     std::vector<dfl::Beat> packet = dfl::make_packet(input);
-    const size_t beat = rng() % (packet.size() - 1);
-    const int kind = trial % 3;
-    if (kind == 0) packet[beat].keep = 0x0F;  // partial beat with tlast low
-    if (kind == 1) packet[beat].keep = 0x05;  // not contiguous
-    if (kind == 2) {
-      packet[beat].last = true;               // early end
-      packet.resize(beat + 1);
-    }
-    const std::string name = "compress framing, beat " + std::to_string(beat) + " (" + build_name(params) + ")";
-    const dfl::Result result = dfl::compress(params, length, packet);
-    expect(result.status == dfl::ST_FRAMING, name + ": status");
-    expect(is_prefix(result.out, full.out), name + ": output is a prefix of the whole stream");
-    const Bytes before(input.begin(), input.begin() + beat * 8);
-    expect(result.crc == zlib_crc(before), name + ": CRC of the beats before the fault");
+    packet[beat].keep = 0;
+    expect_compress_fault(params, input, length, packet, offset, where + " with tkeep zero");
 
-    // The blocks before the fault come back, less the bits of a partial last byte
-    const Inflated inflated = zlib_inflate(result.out, input.size());
-    expect(!inflated.ok && is_prefix(inflated.out, input), name + ": zlib sees a cut prefix");
-    const size_t whole_blocks = beat * 8 / block_bytes;
-    expect(inflated.out.size() + 300 >= whole_blocks * block_bytes || whole_blocks == 0,
-           name + ": blocks before the fault are sent");
-    if (whole_blocks == 0) expect(result.out.empty(), name + ": nothing sent before the first block ends");
+    packet = dfl::make_packet(input);
+    packet[beat].keep = 0x0B;
+    expect_compress_fault(params, input, length, packet, offset, where + " with tkeep not contiguous");
+
+    packet = dfl::make_packet(input);
+    packet[beat].keep = 0x3F;
+    expect_compress_fault(params, input, length, packet, offset, where + " short with tlast low");
+
+    packet = dfl::make_packet(input);
+    packet[beat].last = true;
+    expect_compress_fault(params, input, length, packet, offset, where + " early end");
+
+    packet = dfl::make_packet(input);
+    expect_compress_fault(params, input, static_cast<uint32_t>(offset + 5), packet, offset,
+                          where + " with more tkeep bits than the job length");
+  }
+
+  // Late end on the last beat
+  {
+    std::vector<dfl::Beat> packet = dfl::make_packet(input);
+    packet.back().last = false;
+    dfl::Beat extra;
+    extra.keep = 0xFF;
+    extra.last = true;
+    packet.push_back(extra);
+    expect_compress_fault(params, input, length, packet, 8 * (beats - 1), "compress, late end");
+  }
+
+  // Empty job with a first beat that carries bytes or lacks tlast
+  {
+    dfl::Beat full;
+    full.keep = 0xFF;
+    full.last = true;
+    expect_compress_fault(params, input, 0, {full}, 0, "empty compress job with a full beat");
+    dfl::Beat open;
+    expect_compress_fault(params, input, 0, {open, full}, 0, "empty compress job with tlast low");
   }
 }
 
@@ -823,6 +889,8 @@ struct Directed {
   Bytes stream;
   int status;
   Bytes out;
+  uint32_t out_max = 1000;
+  bool small_window = false;
 };
 
 std::vector<Directed> directed_streams() {
@@ -1030,6 +1098,59 @@ std::vector<Directed> directed_streams() {
                      w.symbol(fixed_litlen, 256);
                    }),
                    dfl::ST_DISTANCE, {'x', 'y'}});
+  // Output limit: a match is sent whole or not at all
+  auto literals_and_match = [&](StreamWriter& w) {
+    w.symbol(fixed_litlen, 'x');
+    w.symbol(fixed_litlen, 'y');
+    w.symbol(fixed_litlen, 258);
+    w.symbol(fixed_dist, 1);
+    w.symbol(fixed_litlen, 256);
+  };
+  cases.push_back({"match up to the output limit", fixed(literals_and_match), dfl::ST_OK, {'x', 'y', 'x', 'y', 'x', 'y'},
+                   6});
+  cases.push_back({"match past the output limit", fixed(literals_and_match), dfl::ST_OVERRUN, {'x', 'y'}, 5});
+  cases.push_back({"literal past the output limit", fixed(literals_and_match), dfl::ST_OVERRUN, {'x'}, 1});
+  cases.push_back({"output limit zero", fixed(literals_and_match), dfl::ST_OVERRUN, {}, 0});
+  cases.push_back({"distance beyond the output and the limit", fixed([&](StreamWriter& w) {
+                     w.symbol(fixed_litlen, 'x');
+                     w.symbol(fixed_litlen, 258);
+                     w.symbol(fixed_dist, 3);
+                     w.symbol(fixed_litlen, 256);
+                   }),
+                   dfl::ST_DISTANCE, {'x'}, 2});
+
+  // Distances at the reduced window of 4,096 bytes, after a stored block
+  for (uint32_t distance : {4096u, 4097u}) {
+    StreamWriter writer;
+    writer.bits(0, 3);
+    writer.bits(0, 5);
+    writer.bits(4200, 16);
+    writer.bits(0xFFFF ^ 4200, 16);
+    Bytes expected;
+    for (uint32_t i = 0; i < 4200; ++i) {
+      expected.push_back(static_cast<uint8_t>(i * 7));
+      writer.bits(expected.back(), 8);
+    }
+    writer.bits(1, 1);
+    writer.bits(1, 2);
+    writer.symbol(fixed_litlen, 257);
+    if (distance == 4096) {
+      writer.symbol(fixed_dist, 23);
+      writer.bits(distance - 3073, 10);
+    } else {
+      writer.symbol(fixed_dist, 24);
+      writer.bits(distance - 4097, 11);
+    }
+    writer.symbol(fixed_litlen, 256);
+    const bool inside = distance <= 4096;
+    if (inside) {
+      for (int i = 0; i < 3; ++i) expected.push_back(expected[expected.size() - distance]);
+    }
+    Directed item{"distance " + std::to_string(distance) + " at INF_WINDOW 4,096", writer.bytes(),
+                  inside ? dfl::ST_OK : dfl::ST_DISTANCE, expected, 10000, true};
+    cases.push_back(item);
+  }
+
   cases.push_back({"distance equal to the output", fixed([&](StreamWriter& w) {
                      w.symbol(fixed_litlen, 'x');
                      w.symbol(fixed_litlen, 'y');
@@ -1042,10 +1163,10 @@ std::vector<Directed> directed_streams() {
 }
 
 void check_directed(std::mt19937_64& rng) {
-  const dfl::Params params = default_build();
   for (const Directed& item : directed_streams()) {
+    const dfl::Params params = item.small_window ? min_build() : default_build();
     const uint32_t in_len = static_cast<uint32_t>(item.stream.size());
-    const dfl::Result result = dfl::decompress(params, in_len, 1000, dfl::make_packet(item.stream));
+    const dfl::Result result = dfl::decompress(params, in_len, item.out_max, dfl::make_packet(item.stream));
     expect(result.status == item.status,
            item.name + ": " + dfl::status_name(result.status) + ", expected " + dfl::status_name(item.status));
     expect(result.out == item.out, item.name + ": bytes sent");
@@ -1053,6 +1174,7 @@ void check_directed(std::mt19937_64& rng) {
     if (item.status != dfl::ST_DISTANCE && item.status != dfl::ST_OVERRUN) {
       expect(trace.status == item.status, item.name + ": decoder status");
     }
+    if (item.small_window || item.out_max < 1000) continue;
     compare_with_zlib(params, item.stream, item.name);
 
     // Every cut before the end is TRUNCATED unless an error comes first
