@@ -1002,8 +1002,8 @@ std::vector<BlockTrace> compress_blocks(const Params& params, const std::vector<
 // Decompress job
 // ============================================================================
 
-DecodeTrace decode_events(const Params& params, uint32_t job_in_len, const std::vector<Beat>& packet) {
-  (void)params;
+// The window check belongs to the copy engine, so the build does not matter here
+DecodeTrace decode_events(const Params&, uint32_t job_in_len, const std::vector<Beat>& packet) {
   DecodeTrace trace;
   const Intake intake = take_packet(job_in_len, packet);
   trace.in_bytes = intake.in_bytes;

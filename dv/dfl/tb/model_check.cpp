@@ -86,10 +86,10 @@ Inflated zlib_inflate(const Bytes& stream, size_t limit) {
   return result;
 }
 
-Bytes zlib_deflate(const Bytes& input, int level, int strategy) {
+Bytes zlib_deflate(const Bytes& input, int level, int strategy, int window_log = 15) {
   z_stream z;
   std::memset(&z, 0, sizeof(z));
-  deflateInit2(&z, level, Z_DEFLATED, -15, 8, strategy);
+  deflateInit2(&z, level, Z_DEFLATED, -window_log, 8, strategy);
   Bytes out(deflateBound(&z, input.size()) + 16);
   z.next_in = const_cast<Bytef*>(input.data());
   z.avail_in = static_cast<uInt>(input.size());
@@ -650,6 +650,15 @@ void check_zlib_streams(std::mt19937_64& rng) {
     }
   }
 
+  // A 4 KiB window at the reduced build
+  for (int level : {1, 6, 9}) {
+    for (const auto& input : inputs) {
+      const Bytes stream = zlib_deflate(input.second, level, Z_DEFAULT_STRATEGY, 12);
+      check_decompress(min_build(), input.second, stream,
+                       "zlib level " + std::to_string(level) + " window 4 KiB, " + input.first);
+    }
+  }
+
   // Length 258 as symbol 284 with extra value 31: fixed block, literal 'a',
   // then length 258 at distance 1, then end of block
   {
@@ -1162,7 +1171,7 @@ std::vector<Directed> directed_streams() {
   return cases;
 }
 
-void check_directed(std::mt19937_64& rng) {
+void check_directed() {
   for (const Directed& item : directed_streams()) {
     const dfl::Params params = item.small_window ? min_build() : default_build();
     const uint32_t in_len = static_cast<uint32_t>(item.stream.size());
@@ -1186,7 +1195,6 @@ void check_directed(std::mt19937_64& rng) {
       compare_with_zlib(params, part, item.name + " cut to " + std::to_string(cut));
     }
   }
-  (void)rng;
 }
 
 // ============================================================================
@@ -1305,7 +1313,7 @@ int main() {
   }
   check_zlib_streams(rng);
   check_hostile(rng);
-  check_directed(rng);
+  check_directed();
   check_decompress_framing(rng);
   report_ratio_and_speed(rng);
   std::printf("%s: model_check, %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
