@@ -6,6 +6,7 @@ DFL_MODEL_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 DFL_DV_DIR     := $(abspath $(DFL_MODEL_DIR)/..)
 DFL_CASES_DIR  := $(abspath $(DFL_DV_DIR)/../tests/cases)
 
+# Rule targets expand when this file is read, so include it after BUILD_DIR is set
 BUILD          ?= default
 BUILD_DIR      ?= /tmp/ade_build/dv/dfl/$(BUILD)
 CXX            ?= g++
