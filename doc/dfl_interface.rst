@@ -293,7 +293,8 @@ alphabet n = 19 and L = 7.
    appends a node whose weight is the sum to the node queue, until one node
    is left. A leaf's depth is the number of nodes above it.
 4. bl_count[k] counts the leaves of depth k, where a leaf deeper than L
-   counts at L and adds one to ``overflow``. While ``overflow`` is above zero:
+   counts at L. ``overflow`` is the number of nodes deeper than L, leaves and
+   internal nodes alike. While ``overflow`` is above zero:
    find the largest k below L with bl_count[k] above zero, take one from
    bl_count[k], add two to bl_count[k+1], take one from bl_count[L], and take
    two from ``overflow``.

@@ -23,14 +23,6 @@ following table. The test runner reports each of them as an expected failure.
        the failed record wrote, as the specification states, and the words
        it did not write keep plaintext of earlier records that passed
        (section 3, Open buffer residue).
-   * - dfl_model_check
-     - The DEFLATE model follows the length limit of the DEFLATE interface
-       specification (section 5.4, step 4), which counts only leaves in
-       ``overflow``. A tree with leaves two or more levels past the limit
-       then gives an over-subscribed code. The 8,191-byte input of
-       ``deep_code_length_tree`` (dv/tests/cases/dfl_corpus.cpp) gets such
-       a code-length code, and zlib rejects the stream (section 3, DEFLATE
-       length limit).
 
 2 Missed Targets
 ================
@@ -168,12 +160,3 @@ the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
-   * - DEFLATE length limit
-     - Step 4 of the code construction (DEFLATE interface specification,
-       section 5.4) moves one leaf down for every two leaves deeper than the
-       limit. That is exact only while no leaf is more than one level past
-       the limit. In 369 of 3,000 random count sets of the model check
-       (``make model_check``), the lengths are over-subscribed, and a
-       compress job can send a stream that no decoder accepts. Counting every
-       node deeper than the limit in ``overflow``, leaves and internal nodes
-       alike, restores a complete code.

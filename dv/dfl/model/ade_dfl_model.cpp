@@ -808,6 +808,9 @@ std::vector<uint8_t> code_lengths(const std::vector<uint32_t>& counts, int limit
       ++bl_count[depth[i]];
     }
   }
+  for (int i = leaves; i < 2 * leaves - 1; ++i) {
+    if (depth[i] > limit) ++overflow;
+  }
   while (overflow > 0) {
     int k = limit - 1;
     while (bl_count[k] == 0) --k;
