@@ -89,46 +89,84 @@ module ade_dfl_copy_out
   assign send               = head_valid && inflate_out_tready;
 
   // ==========================================================================
-  // CRC and byte count
+  // Sent beats
   // ==========================================================================
 
+  // Sent beats are registered before the CRC, whose eight byte steps take
+  // most of a cycle, so the queue's read mux stays out of that path.
   logic                    first_q;
+  logic                    crc_valid_q;
+  logic                    crc_clear_q;
+  logic    [         63:0] crc_data_q;
+  logic    [          3:0] crc_count_q;
   logic    [OUT_CNT_W-1:0] sent_q;
+  logic                    last_sent_q;
+  status_e                 last_status_q;
+  logic    [OUT_CNT_W-1:0] last_bytes_q;
   logic                    done_q;
   status_e                 done_status_q;
   logic    [OUT_CNT_W-1:0] done_bytes_q;
 
-  ade_dfl_crc u_crc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(send && first_q),
-      .valid(send),
-      .data (head.data),
-      .count(head.count),
-      .crc  (copy_ctl_crc)
-  );
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_q       <= 1'b1;
-      sent_q        <= '0;
-      done_q        <= 1'b0;
-      done_status_q <= ST_OK;
-      done_bytes_q  <= '0;
+      first_q     <= 1'b1;
+      crc_valid_q <= 1'b0;
+      crc_clear_q <= 1'b0;
+      crc_data_q  <= '0;
+      crc_count_q <= '0;
     end else begin
-      done_q <= send && head.last;
+      crc_valid_q <= send;
       if (send) begin
-        first_q <= head.last;
-        sent_q  <= head.last ? '0 : sent_q + OUT_CNT_W'(head.count);
-      end
-      if (send && head.last) begin
-        done_status_q <= head.status;
-        done_bytes_q  <= sent_q + OUT_CNT_W'(head.count);
+        first_q     <= head.last;
+        crc_clear_q <= first_q;
+        crc_data_q  <= head.data;
+        crc_count_q <= head.count;
       end
     end
   end
 
-  // The completion follows the last beat by a cycle, once the CRC holds it
+  ade_dfl_crc u_crc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(crc_valid_q && crc_clear_q),
+      .valid(crc_valid_q),
+      .data (crc_data_q),
+      .count(crc_count_q),
+      .crc  (copy_ctl_crc)
+  );
+
+  // ==========================================================================
+  // Byte count and completion
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q        <= '0;
+      last_sent_q   <= 1'b0;
+      last_status_q <= ST_OK;
+      last_bytes_q  <= '0;
+      done_q        <= 1'b0;
+      done_status_q <= ST_OK;
+      done_bytes_q  <= '0;
+    end else begin
+      last_sent_q <= send && head.last;
+      done_q      <= last_sent_q;
+      if (send) begin
+        sent_q <= head.last ? '0 : sent_q + OUT_CNT_W'(head.count);
+      end
+      if (send && head.last) begin
+        last_status_q <= head.status;
+        last_bytes_q  <= sent_q + OUT_CNT_W'(head.count);
+      end
+      if (last_sent_q) begin
+        done_status_q <= last_status_q;
+        done_bytes_q  <= last_bytes_q;
+      end
+    end
+  end
+
+  // The completion comes two cycles after the last beat, once the CRC has
+  // taken it, and its fields move along with it
   assign copy_ctl_done      = done_q;
   assign copy_ctl_status    = done_status_q;
   assign copy_ctl_out_bytes = done_bytes_q;
