@@ -274,6 +274,14 @@ module ade_dfl_ctl
   copy_result_t                  copy_push;
   copy_result_t                  copy_head;
   logic                          copy_head_valid;
+  // Read only by the bound checker, since the start limit keeps every
+  // result queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          match_room;
+  logic                          enc_room;
+  logic                          dec_result_room;
+  logic                          copy_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign match_push.status   = match_ctl_status;
   assign match_push.in_bytes = match_ctl_in_bytes;
@@ -289,7 +297,7 @@ module ade_dfl_ctl
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (match_ctl_done),
-      .in_ready (),
+      .in_ready (match_room),
       .in_data  (match_push),
       .out_valid(match_head_valid),
       .out_ready(cmp_pair),
@@ -304,7 +312,7 @@ module ade_dfl_ctl
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (enc_ctl_done),
-      .in_ready (),
+      .in_ready (enc_room),
       .in_data  (enc_ctl_out_bytes),
       .out_valid(enc_result_valid),
       .out_ready(cmp_pair),
@@ -319,7 +327,7 @@ module ade_dfl_ctl
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (dec_ctl_done),
-      .in_ready (),
+      .in_ready (dec_result_room),
       .in_data  (dec_ctl_in_bytes),
       .out_valid(dec_result_valid),
       .out_ready(dec_pair),
@@ -334,7 +342,7 @@ module ade_dfl_ctl
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (copy_ctl_done),
-      .in_ready (),
+      .in_ready (copy_room),
       .in_data  (copy_push),
       .out_valid(copy_head_valid),
       .out_ready(dec_pair),
