@@ -198,8 +198,9 @@ module ade_dfl_copy
   assign chunk_bytes = cur_end_q ? 4'd0 : cur_last ? 4'(cur_rem_q) : 4'(LANES);
   assign cur_free = !cur_valid_q || (advance && cur_last);
 
-  // A literal cut to zero bytes by the limit leaves nothing to plan
-  assign load_valid = load && !(is_lit && (lit_take == '0)) && !(is_match && error_now);
+  // A literal cut to zero bytes by the limit, or a failed match, leaves
+  // nothing to plan
+  assign load_valid = load && (is_end || (take_bytes != '0));
   assign load_lit = is_lit;
   assign load_source = load_lit ? SRC_LIT :
       (32'(match_dist) <= 32'(NEAR_MAX)) ? SRC_RING : SRC_BANK;

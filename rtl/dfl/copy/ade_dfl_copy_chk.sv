@@ -85,6 +85,14 @@ module ade_dfl_copy_chk
       dec_copy_token
   ));
 
+  a_token_sizes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_copy_valid |->
+    ((dec_copy_token.kind != TOK_LIT) || ((dec_copy_token.count >= 4'd1) &&
+     (dec_copy_token.count <= 4'd8))) &&
+    ((dec_copy_token.kind != TOK_MATCH) || ((dec_copy_token.data[MLEN_W-1:0] >= 9'd3) &&
+     (dec_copy_token.data[MLEN_W-1:0] <= 9'd258))));
+
   a_token_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid && !is_start |-> in_job_q);
 
