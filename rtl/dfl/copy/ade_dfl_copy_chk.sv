@@ -75,6 +75,22 @@ module ade_dfl_copy_chk
     end
   end
 
+  // A waiting token is taken within this many cycles of a ready output. The
+  // longest wait is a match of 258 bytes in 33 chunks, then an end flush.
+  localparam int WATCHDOG_CYCLES = 96;
+
+  logic [7:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (!tok_valid || tok_pop) begin
+      wait_q <= '0;
+    end else if (inflate_out_tready && (wait_q != 8'hff)) begin
+      wait_q <= wait_q + 8'd1;
+    end
+  end
+
   // ==========================================================================
   // Token input
   // ==========================================================================
@@ -92,6 +108,9 @@ module ade_dfl_copy_chk
      (dec_copy_token.count <= 4'd8))) &&
     ((dec_copy_token.kind != TOK_MATCH) || ((dec_copy_token.data[MLEN_W-1:0] >= 9'd3) &&
      (dec_copy_token.data[MLEN_W-1:0] <= 9'd258))));
+
+  a_token_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < 8'(WATCHDOG_CYCLES));
 
   a_token_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid && !is_start |-> in_job_q);
