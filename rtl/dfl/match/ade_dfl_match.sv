@@ -35,6 +35,7 @@ module ade_dfl_match
 
   logic                                                           step;
   logic                                                           out_free;
+  logic                                                           parse_hold;
 
   logic                                                           beat_valid;
   logic                                                           beat_ready;
@@ -58,6 +59,8 @@ module ade_dfl_match
   slot_t                                                          ps_slot_q;
   logic       [           63:0]                                   ps_data_q;
   logic       [            7:0]                                   ps_qual_q;
+  logic       [            7:0]                                   ps_alias_q;
+  logic       [           23:0]                                   ps_next_bytes;
   logic       [            7:0][     DIST_W-1:0]                  ps_dist_q;
   logic       [            7:0][            3:0]                  ps_ref_cap_q;
   logic       [            7:0][            4:0]                  ps_ring_q;
@@ -114,6 +117,7 @@ module ade_dfl_match
       .clk         (clk),
       .rst_n       (rst_n),
       .out_free    (out_free),
+      .parse_hold  (parse_hold),
       .step        (step),
       .beat_valid  (beat_valid),
       .beat_ready  (beat_ready),
@@ -147,6 +151,8 @@ module ade_dfl_match
       .ps_slot_q     (ps_slot_q),
       .ps_data_q     (ps_data_q),
       .ps_qual_q     (ps_qual_q),
+      .ps_alias_q    (ps_alias_q),
+      .ps_next_bytes (ps_next_bytes),
       .ps_dist_q     (ps_dist_q),
       .ps_ref_cap_q  (ps_ref_cap_q),
       .ps_ring_q     (ps_ring_q),
@@ -181,6 +187,9 @@ module ade_dfl_match
       .ps_ring_q         (ps_ring_q),
       .ps_bank_addr_q    (ps_bank_addr_q),
       .ps_limit_q        (ps_limit_q),
+      .ps_alias_q        (ps_alias_q),
+      .ps_next_bytes     (ps_next_bytes),
+      .parse_hold        (parse_hold),
       .parse_rd_en       (parse_rd_en),
       .parse_rd_bank_addr(parse_rd_bank_addr),
       .parse_rd_data     (parse_rd_data),

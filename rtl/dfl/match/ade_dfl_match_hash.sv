@@ -10,6 +10,7 @@ module ade_dfl_match_hash
     input logic rst_n,
 
     input  logic out_free,
+    input  logic parse_hold,
     output logic step,
 
     // Beats from the input stage
@@ -74,7 +75,7 @@ module ade_dfl_match_hash
   // Bubbles enter only between blocks, so the windows of a block always sit
   // in adjacent stages.
   assign tail_open   = hold_valid_q && !hold_slot_q.blk_last;
-  assign step        = out_free && !(tail_open && !beat_valid);
+  assign step        = out_free && !parse_hold && !(tail_open && !beat_valid);
   assign beat_window = beat_valid && (beat_kind == SLOT_WINDOW);
 
   always_comb begin

@@ -20,6 +20,11 @@ module ade_dfl_match_parse
     input logic       [ 7:0][       4:0]                  ps_ring_q,
     input logic       [ 7:0][       3:0][RING_BANK_W-1:0] ps_bank_addr_q,
     input logic       [23:0]                              ps_limit_q,
+    input logic       [ 7:0]                              ps_alias_q,
+    input logic       [23:0]                              ps_next_bytes,
+
+    // Alias checks of the window at ps hold the pipeline
+    output logic parse_hold,
 
     // History read
     output logic                          parse_rd_en,
@@ -79,6 +84,22 @@ module ade_dfl_match_parse
   logic       [       3:0]                                   issue_ref_cap;
   logic       [      15:0]                                   issue_from;
 
+  logic       [       7:0]                                   probe_done_q;
+  logic       [       7:0]                                   probe_q;
+  logic       [       2:0]                                   probe_index_q;
+  logic       [       4:0]                                   probe_ring_q;
+  logic       [       7:0]                                   alias_fail_q;
+  logic       [       3:0][RING_BANK_W-1:0]                  last_bank_addr_q;
+  logic       [       7:0]                                   probe_pending;
+  logic       [       7:0]                                   probe_next;
+  logic       [       3:0][RING_BANK_W-1:0]                  probe_bank_addr;
+  logic       [       4:0]                                   probe_ring;
+  logic       [       2:0]                                   probe_index;
+  logic       [       4:0]                                   probe_offset;
+  logic       [      31:0]                                   probe_current;
+  logic       [      31:0]                                   probe_reference;
+  logic       [      87:0]                                   ps_bytes;
+
   logic       [       2:0]                                   start_index;
   logic       [       7:0]                                   back_equal;
   logic       [       4:0]                                   end_index;
@@ -124,9 +145,10 @@ module ade_dfl_match_parse
 
   // A block's first window starts afresh, since no match crosses a block end.
   always_comb begin
-    continue_match = busy_next && ps_window && !ps_slot_q.blk_first;
-    candidate      = ps_qual_q & (ps_slot_q.blk_first ? 8'hFF : allow);
-    select         = candidate & (~candidate + 8'd1);
+    continue_match = busy_next && ps_window && !ps_slot_q.blk_first && !parse_hold;
+    candidate      = (ps_qual_q & ~alias_fail_q & {8{!parse_hold}}) &
+                     (ps_slot_q.blk_first ? 8'hFF : allow);
+    select = candidate & (~candidate + 8'd1);
   end
 
   // Continuing moves the view up one word, so the bank that held the lowest
@@ -169,8 +191,69 @@ module ade_dfl_match_parse
     end
   end
 
-  assign parse_rd_en        = step && ps_window && (continue_match || (select != '0));
-  assign parse_rd_bank_addr = issue_bank_addr;
+  // ==========================================================================
+  // Alias checks
+  // ==========================================================================
+
+  // Before the window at ps may step, each aliased candidate reads its view
+  // through the parser's own port, one per cycle, and a candidate whose
+  // source bytes differ is dropped. The last cycle reads the parser's
+  // previous address again, so the match in pp finds its data unchanged.
+  assign probe_pending = ps_alias_q & ~probe_done_q;
+  assign probe_next    = probe_pending & (~probe_pending + 8'd1);
+  assign parse_hold    = (probe_pending != '0) || (probe_q != '0);
+
+  always_comb begin
+    probe_bank_addr = ((probe_pending == '0) && (probe_q != '0)) ? last_bank_addr_q : '0;
+    probe_ring      = '0;
+    probe_index     = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (probe_next[i]) begin
+        probe_bank_addr = probe_bank_addr | ps_bank_addr_q[i];
+        probe_ring      = probe_ring | ps_ring_q[i];
+        probe_index     = probe_index | 3'(i);
+      end
+    end
+  end
+
+  assign ps_bytes     = {ps_next_bytes, ps_data_q};
+  assign probe_offset = probe_ring_q + 5'd8 + 5'(probe_index_q);
+
+  always_comb begin
+    probe_current = ps_bytes[8*probe_index_q+:32];
+    for (int t = 0; t < 4; t++) begin
+      probe_reference[8*t+:8] = parse_rd_data[8*((32'(probe_offset)+t)%32)+:8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_done_q <= '0;
+      probe_q      <= '0;
+      alias_fail_q <= '0;
+    end else if (step) begin
+      probe_done_q <= '0;
+      probe_q      <= '0;
+      alias_fail_q <= '0;
+    end else begin
+      probe_done_q <= probe_done_q | probe_next;
+      probe_q      <= probe_next;
+      if ((probe_q != '0) && (probe_current != probe_reference)) begin
+        alias_fail_q <= alias_fail_q | probe_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_next != '0) begin
+      probe_index_q <= probe_index;
+      probe_ring_q  <= probe_ring;
+    end
+    if (step) last_bank_addr_q <= issue_bank_addr;
+  end
+
+  assign parse_rd_en = (step && ps_window && (continue_match || (select != '0))) || parse_hold;
+  assign parse_rd_bank_addr = issue_bank_addr | probe_bank_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

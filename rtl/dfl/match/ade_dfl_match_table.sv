@@ -22,6 +22,8 @@ module ade_dfl_match_table
     output slot_t                                          ps_slot_q,
     output logic       [63:0]                              ps_data_q,
     output logic       [ 7:0]                              ps_qual_q,
+    output logic       [ 7:0]                              ps_alias_q,
+    output logic       [23:0]                              ps_next_bytes,
     output logic       [ 7:0][DIST_W-1:0]                  ps_dist_q,
     output logic       [ 7:0][       3:0]                  ps_ref_cap_q,
     output logic       [ 7:0][       4:0]                  ps_ring_q,
@@ -59,6 +61,8 @@ module ade_dfl_match_table
   logic       [           7:0][               3:0] s5_ref_cap_q;
 
   logic       [           7:0]                     position_qual;
+  logic       [           7:0]                     position_alias;
+  logic       [           7:0][               3:0] position_ref_cap_final;
   logic       [           7:0][DEF_WINDOW_LOG-1:0] view_base;
   logic       [           7:0][   RING_WORD_W-1:0] view_word;
   logic       [          23:0]                     window_limit;
@@ -177,17 +181,31 @@ module ade_dfl_match_table
   // Qualification and history read addresses
   // ==========================================================================
 
+  // An entry stored 2^16 or more bytes ago gives a distance modulo 2^16 that
+  // points at other bytes than the stored ones. Such an alias qualifies only
+  // when the history at that distance holds the position's own 4 bytes, which
+  // the parser checks before it uses the candidate. Every other candidate that
+  // passes the distance limit has those bytes in the history already.
+
   // The parser reads the 24 bytes at window bytes -8 to +15 shifted back by
   // d, so every candidate of a window starts its view at 8w - 8 - d. Bank j
   // holds the ring words whose index is j modulo 4.
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      position_qual[i] = s5_hit_q[i] && (s5_dist_q[i] <= LEN_W'(DIST_MAX));
+      position_alias[i] = s5_hit_q[i] && (s5_dist_q[i][LEN_W-1:16] != '0) &&
+                          (s5_dist_q[i][15:0] != '0) && (s5_dist_q[i][15:0] <= 16'(DIST_MAX));
+      position_qual[i] = (s5_hit_q[i] && (s5_dist_q[i] <= LEN_W'(DIST_MAX))) || position_alias[i];
+      position_ref_cap_final[i] = position_alias[i] ? 4'd8 : s5_ref_cap_q[i];
       view_base[i] = {s5_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
                      s5_dist_q[i][DEF_WINDOW_LOG-1:0];
       view_word[i] = view_base[i][DEF_WINDOW_LOG-1:3];
     end
   end
+
+
+  // The slot behind the one entering the parser holds the bytes that the
+  // last positions of a window need for the alias check.
+  assign ps_next_bytes = s5_data_q[23:0];
 
   // View byte k sits at 8w - 8 + k and may join a match only inside the block.
   always_comb begin
@@ -198,11 +216,13 @@ module ade_dfl_match_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ps_kind_q <= SLOT_NONE;
-      ps_qual_q <= '0;
+      ps_kind_q  <= SLOT_NONE;
+      ps_qual_q  <= '0;
+      ps_alias_q <= '0;
     end else if (step) begin
-      ps_kind_q <= s5_kind_q;
-      ps_qual_q <= position_qual;
+      ps_kind_q  <= s5_kind_q;
+      ps_qual_q  <= position_qual;
+      ps_alias_q <= position_alias;
     end
   end
 
@@ -210,7 +230,7 @@ module ade_dfl_match_table
     if (step) begin
       ps_slot_q    <= s5_slot_q;
       ps_data_q    <= s5_data_q;
-      ps_ref_cap_q <= s5_ref_cap_q;
+      ps_ref_cap_q <= position_ref_cap_final;
       ps_limit_q   <= window_limit;
       for (int i = 0; i < 8; i++) begin
         ps_dist_q[i] <= s5_dist_q[i][DIST_W-1:0];
