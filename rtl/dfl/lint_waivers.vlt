@@ -20,3 +20,7 @@ lint_off -rule UNUSEDPARAM -file "*ade_dfl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'count'*"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'wr_ptr_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'rd_ptr_q'*"
+
+// The package's descriptor field abort is also a C function name, which
+// does not matter to the lint-only runs.
+lint_off -rule SYMRSVDWORD -file "*ade_dfl_pkg.sv" -match "*'abort'*"

@@ -2,3 +2,4 @@
 // enc_chk.f : DEFLATE enc unit checkers
 // ============================================================================
 
+ade_dfl_enc_chk.sv

@@ -1,0 +1,253 @@
+// ============================================================================
+// ade_dfl_enc.sv : DEFLATE block encoder and bit packer
+// ============================================================================
+
+module ade_dfl_enc
+  import ade_dfl_pkg::*;
+  import ade_dfl_enc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     tree_enc_wr_en,
+    input logic                     tree_enc_wr_set,
+    input table_e                   tree_enc_wr_table,
+    input logic   [            8:0] tree_enc_wr_addr,
+    input logic   [     CODE_W-1:0] tree_enc_wr_code,
+    input logic   [CODE_BITS_W-1:0] tree_enc_wr_bits,
+
+    input  logic      tree_enc_valid,
+    output logic      tree_enc_ready,
+    input  enc_desc_t tree_enc_desc,
+    output logic      enc_tree_set_free,
+    output logic      enc_tree_set_free_id,
+
+    output logic                  enc_blk_seq_rd_en,
+    output logic                  enc_blk_seq_rd_buf,
+    output logic [SEQ_ADDR_W-1:0] enc_blk_seq_rd_addr,
+    input  seq_t                  blk_enc_seq_rd_data,
+    output logic                  enc_blk_byte_rd_en,
+    output logic                  enc_blk_byte_rd_buf,
+    output logic [BLK_WORD_W-1:0] enc_blk_byte_rd_addr,
+    input  logic [          63:0] blk_enc_byte_rd_data,
+    output logic                  enc_blk_release,
+    output logic                  enc_blk_release_buf,
+
+    output logic        deflate_out_tvalid,
+    input  logic        deflate_out_tready,
+    output logic [63:0] deflate_out_tdata,
+    output logic [ 7:0] deflate_out_tkeep,
+    output logic        deflate_out_tlast,
+    output logic        deflate_out_tuser,
+
+    output logic                 enc_ctl_done,
+    output logic [OUT_CNT_W-1:0] enc_ctl_out_bytes
+);
+
+  localparam int OP_DEPTH = 4;
+  localparam int WORD_DEPTH = OP_DEPTH + 2;
+  localparam int CHUNK_DEPTH = 12;
+  localparam int CHUNK_CREDIT_W = 4;
+
+  logic                               gen_op_valid;
+  logic                               gen_op_ready;
+  enc_op_t                            gen_op;
+  logic                               op_valid;
+  logic                               op_pop;
+  logic    [$bits(enc_op_t)-1:0]      op_data;
+  enc_op_t                            op_head;
+
+  logic                               word_valid_q;
+  logic                               word_in_ready;
+  logic                               word_valid;
+  logic                               word_pop;
+  logic    [               63:0]      word_head;
+  logic    [               63:0]      last_word_q;
+  logic    [               31:0][7:0] window;
+  logic    [                3:0][7:0] lits;
+
+  logic    [ CHUNK_CREDIT_W-1:0]      chunk_credit_q;
+  logic                               chunk_push;
+  logic                               chunk_in_ready;
+  chunk_t                             chunk_in;
+  logic                               chunk_valid;
+  logic                               chunk_ready;
+  logic    [ $bits(chunk_t)-1:0]      chunk_data;
+
+  // ==========================================================================
+  // Op stream
+  // ==========================================================================
+
+  ade_dfl_enc_gen #(
+      .WORD_CREDITS(WORD_DEPTH)
+  ) u_gen (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tree_enc_valid      (tree_enc_valid),
+      .tree_enc_ready      (tree_enc_ready),
+      .tree_enc_desc       (tree_enc_desc),
+      .enc_blk_seq_rd_en   (enc_blk_seq_rd_en),
+      .enc_blk_seq_rd_buf  (enc_blk_seq_rd_buf),
+      .enc_blk_seq_rd_addr (enc_blk_seq_rd_addr),
+      .blk_enc_seq_rd_data (blk_enc_seq_rd_data),
+      .enc_blk_byte_rd_en  (enc_blk_byte_rd_en),
+      .enc_blk_byte_rd_buf (enc_blk_byte_rd_buf),
+      .enc_blk_byte_rd_addr(enc_blk_byte_rd_addr),
+      .enc_blk_release     (enc_blk_release),
+      .enc_blk_release_buf (enc_blk_release_buf),
+      .word_pop            (word_pop),
+      .op_valid            (gen_op_valid),
+      .op_ready            (gen_op_ready),
+      .op                  (gen_op)
+  );
+
+  ade_fifo #(
+      .WIDTH($bits(enc_op_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_op_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gen_op_valid),
+      .in_ready (gen_op_ready),
+      .in_data  (gen_op),
+      .out_valid(op_valid),
+      .out_ready(op_pop),
+      .out_data (op_data),
+      // The FIFO checker covers the count.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign op_head = enc_op_t'(op_data);
+
+  // ==========================================================================
+  // Byte store words
+  // ==========================================================================
+
+  // Read data is pushed in the cycle after each read. The generator holds a
+  // credit for every entry, so the FIFO never refuses a word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= enc_blk_byte_rd_en;
+    end
+  end
+
+  ade_fifo #(
+      .WIDTH(64),
+      .DEPTH(WORD_DEPTH)
+  ) u_word_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (word_valid_q),
+      .in_ready (word_in_ready),
+      .in_data  (blk_enc_byte_rd_data),
+      .out_valid(word_valid),
+      .out_ready(word_pop),
+      .out_data (word_head),
+      // The FIFO checker covers the count.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Op issue
+  // ==========================================================================
+
+  // An op leaves the queue when its word has arrived and the chunk FIFO has
+  // a place for it, counted over the ops still in the symbol pipeline.
+  assign op_pop   = op_valid && (!op_head.new_word || word_valid) && (chunk_credit_q != '0);
+  assign word_pop = op_pop && op_head.new_word;
+
+  always_ff @(posedge clk) begin
+    if (word_pop) last_word_q <= word_head;
+  end
+
+  // Literal window: the last word read, then the word popped with the op
+  assign window = {128'd0, word_head, last_word_q};
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      lits[lane] = window[5'(op_head.lit_index)+5'(lane)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_credit_q <= CHUNK_CREDIT_W'(CHUNK_DEPTH);
+    end else begin
+      case ({
+        op_pop, chunk_valid && chunk_ready
+      })
+        2'b10:   chunk_credit_q <= chunk_credit_q - CHUNK_CREDIT_W'(1);
+        2'b01:   chunk_credit_q <= chunk_credit_q + CHUNK_CREDIT_W'(1);
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Symbol pipeline
+  // ==========================================================================
+
+  ade_dfl_enc_sym u_sym (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tree_enc_wr_en   (tree_enc_wr_en),
+      .tree_enc_wr_set  (tree_enc_wr_set),
+      .tree_enc_wr_table(tree_enc_wr_table),
+      .tree_enc_wr_addr (tree_enc_wr_addr),
+      .tree_enc_wr_code (tree_enc_wr_code),
+      .tree_enc_wr_bits (tree_enc_wr_bits),
+      .in_valid         (op_pop),
+      .in_op            (op_head),
+      .in_lits          (lits),
+      .in_word          (word_head),
+      .chunk_valid      (chunk_push),
+      .chunk            (chunk_in),
+      .set_free         (enc_tree_set_free),
+      .set_free_id      (enc_tree_set_free_id)
+  );
+
+  ade_fifo #(
+      .WIDTH($bits(chunk_t)),
+      .DEPTH(CHUNK_DEPTH)
+  ) u_chunk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chunk_push),
+      .in_ready (chunk_in_ready),
+      .in_data  (chunk_in),
+      .out_valid(chunk_valid),
+      .out_ready(chunk_ready),
+      .out_data (chunk_data),
+      // The FIFO checker covers the count.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Packer
+  // ==========================================================================
+
+  ade_dfl_enc_pack u_pack (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chunk_valid       (chunk_valid),
+      .chunk_ready       (chunk_ready),
+      .chunk             (chunk_t'(chunk_data)),
+      .deflate_out_tvalid(deflate_out_tvalid),
+      .deflate_out_tready(deflate_out_tready),
+      .deflate_out_tdata (deflate_out_tdata),
+      .deflate_out_tkeep (deflate_out_tkeep),
+      .deflate_out_tlast (deflate_out_tlast),
+      .deflate_out_tuser (deflate_out_tuser),
+      .enc_ctl_done      (enc_ctl_done),
+      .enc_ctl_out_bytes (enc_ctl_out_bytes)
+  );
+
+endmodule

@@ -1,0 +1,446 @@
+// ============================================================================
+// ade_dfl_enc_gen.sv : encoder block sequencing, store reads and op stream
+// ============================================================================
+
+module ade_dfl_enc_gen
+  import ade_dfl_pkg::*;
+  import ade_dfl_enc_pkg::*;
+#(
+    parameter int SEQ_FIFO_DEPTH = 6,
+    parameter int WORD_CREDITS   = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic      tree_enc_valid,
+    output logic      tree_enc_ready,
+    input  enc_desc_t tree_enc_desc,
+
+    output logic                  enc_blk_seq_rd_en,
+    output logic                  enc_blk_seq_rd_buf,
+    output logic [SEQ_ADDR_W-1:0] enc_blk_seq_rd_addr,
+    input  seq_t                  blk_enc_seq_rd_data,
+    output logic                  enc_blk_byte_rd_en,
+    output logic                  enc_blk_byte_rd_buf,
+    output logic [BLK_WORD_W-1:0] enc_blk_byte_rd_addr,
+    output logic                  enc_blk_release,
+    output logic                  enc_blk_release_buf,
+
+    input  logic word_pop,
+    output logic    op_valid,
+    input  logic    op_ready,
+    output enc_op_t op
+);
+
+  localparam int SEQ_ENTRY_W = 2 * BLK_LEN_W + BLK_LEN_W + DIST_W;
+  localparam int CREDIT_W = 4;
+
+  typedef enum logic [3:0] {
+    GEN_IDLE,
+    GEN_ABORT,
+    GEN_HEAD,
+    GEN_STORED_LEN,
+    GEN_STORED_DATA,
+    GEN_HDR,
+    GEN_SEQ,
+    GEN_EOB,
+    GEN_DONE
+  } gen_state_e;
+
+  typedef struct packed {
+    logic [BLK_LEN_W-1:0] start;
+    logic [BLK_LEN_W-1:0] lit_len;
+    logic [BLK_LEN_W-1:0] match_len;
+    logic [DIST_W-1:0]    distance;
+  } seq_entry_t;
+
+  gen_state_e                   state_q;
+  // The abort flag and sequence count are used at acceptance only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_desc_t                    desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sequence fetch
+  logic                         fetch_active_q;
+  logic       [ SEQ_ADDR_W-1:0] fetch_addr_q;
+  logic       [  SEQ_CNT_W-1:0] fetch_left_q;
+  logic       [   CREDIT_W-1:0] seq_credit_q;
+  logic                         fetch_issue;
+  logic                         r1_valid_q;
+  logic                         r2_valid_q;
+  seq_t                         r2_seq_q;
+  logic       [  BLK_LEN_W-1:0] r2_span_q;
+  logic       [  BLK_LEN_W-1:0] start_q;
+  logic                         seqf_in_ready;
+  logic                         seqf_valid;
+  logic                         seqf_pop;
+  logic       [SEQ_ENTRY_W-1:0] seqf_data;
+  seq_entry_t                   seqf_head;
+
+  // Sequence split
+  logic                         seq_active_q;
+  logic       [  BLK_LEN_W-1:0] off_q;
+  logic       [  BLK_LEN_W-1:0] lit_left_q;
+  logic       [  BLK_LEN_W-1:0] match_left_q;
+  logic       [     DIST_W-1:0] dist_q;
+  logic       [  SEQ_CNT_W-1:0] seq_left_q;
+
+  logic                         src_valid;
+  logic       [  BLK_LEN_W-1:0] src_off;
+  logic       [  BLK_LEN_W-1:0] src_lit;
+  logic       [  BLK_LEN_W-1:0] src_match;
+  logic       [     DIST_W-1:0] src_dist;
+  logic       [            2:0] lit_count;
+  logic                         group_last;
+  logic       [            8:0] piece_len;
+  logic       [  BLK_LEN_W-1:0] match_next;
+  logic       [ BLK_WORD_W-1:0] first_word;
+  logic                         spans;
+  logic                         have_first;
+  logic                         need_nop;
+  logic                         seq_new_word;
+  logic       [ BLK_WORD_W-1:0] seq_read_word;
+
+  // Word reads
+  logic       [   CREDIT_W-1:0] word_credit_q;
+  logic                         word_issue;
+  logic       [ BLK_WORD_W-1:0] word_addr;
+  logic                         fetched_valid_q;
+  logic       [ BLK_WORD_W-1:0] fetched_q;
+  logic       [ BLK_WORD_W-1:0] stored_word_q;
+  logic       [  BLK_LEN_W-1:0] stored_left_q;
+  logic       [   HDR_ADDR_W:0] hdr_addr_q;
+
+  logic                         push;
+  logic                         step;
+
+  // ==========================================================================
+  // Descriptors
+  // ==========================================================================
+
+  assign tree_enc_ready = (state_q == GEN_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (tree_enc_valid && tree_enc_ready) desc_q <= tree_enc_desc;
+  end
+
+  // ==========================================================================
+  // Sequence fetch
+  // ==========================================================================
+
+  // Reads run ahead of the split while the sequence FIFO has room for every
+  // read in flight. Offsets are summed from the registered lengths, so the
+  // running sum is a single add.
+  assign fetch_issue = fetch_active_q && (fetch_left_q != '0) && (seq_credit_q != '0);
+
+  assign enc_blk_seq_rd_en = fetch_issue;
+  assign enc_blk_seq_rd_buf = desc_q.buffer;
+  assign enc_blk_seq_rd_addr = fetch_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_active_q <= 1'b0;
+      fetch_addr_q   <= '0;
+      fetch_left_q   <= '0;
+      seq_credit_q   <= CREDIT_W'(SEQ_FIFO_DEPTH);
+      r1_valid_q     <= 1'b0;
+      r2_valid_q     <= 1'b0;
+      start_q        <= '0;
+    end else begin
+      if (tree_enc_valid && tree_enc_ready) begin
+        fetch_active_q <= !tree_enc_desc.abort && (tree_enc_desc.btype != BTYPE_STORED);
+        fetch_addr_q   <= '0;
+        fetch_left_q   <= tree_enc_desc.seq_count;
+        start_q        <= '0;
+      end else begin
+        if (fetch_issue) begin
+          fetch_addr_q <= fetch_addr_q + SEQ_ADDR_W'(1);
+          fetch_left_q <= fetch_left_q - SEQ_CNT_W'(1);
+        end
+        if (r2_valid_q) start_q <= start_q + r2_span_q;
+      end
+
+      case ({
+        fetch_issue, seqf_pop
+      })
+        2'b10:   seq_credit_q <= seq_credit_q - CREDIT_W'(1);
+        2'b01:   seq_credit_q <= seq_credit_q + CREDIT_W'(1);
+        default: ;
+      endcase
+
+      r1_valid_q <= fetch_issue;
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_valid_q) begin
+      r2_seq_q  <= blk_enc_seq_rd_data;
+      r2_span_q <= blk_enc_seq_rd_data.lit_len + blk_enc_seq_rd_data.match_len;
+    end
+  end
+
+  // The credits keep the FIFO from filling, so its ready is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_seqf;
+  assign unused_seqf = seqf_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ade_fifo #(
+      .WIDTH(SEQ_ENTRY_W),
+      .DEPTH(SEQ_FIFO_DEPTH)
+  ) u_seq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r2_valid_q),
+      .in_ready (seqf_in_ready),
+      .in_data  ({start_q, r2_seq_q.lit_len, r2_seq_q.match_len, r2_seq_q.distance}),
+      .out_valid(seqf_valid),
+      .out_ready(seqf_pop),
+      .out_data (seqf_data),
+      // The FIFO checker covers the count.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign seqf_head = seq_entry_t'(seqf_data);
+
+  // ==========================================================================
+  // Sequence split
+  // ==========================================================================
+
+  // A sequence leaves as groups of four literals, the last group carrying the
+  // first match piece, and then one piece per op. Pieces follow the split of
+  // 258-byte pieces with a rest from 3 to 258.
+  assign src_valid = seq_active_q || seqf_valid;
+  assign src_off = seq_active_q ? off_q : seqf_head.start;
+  assign src_lit = seq_active_q ? lit_left_q : seqf_head.lit_len;
+  assign src_match = seq_active_q ? match_left_q : seqf_head.match_len;
+  assign src_dist = seq_active_q ? dist_q : seqf_head.distance;
+
+  assign group_last = (src_lit <= BLK_LEN_W'(4));
+  assign lit_count = group_last ? 3'(src_lit) : 3'd4;
+
+  always_comb begin
+    if (src_match <= BLK_LEN_W'(258)) begin
+      piece_len = 9'(src_match);
+    end else if (src_match >= BLK_LEN_W'(261)) begin
+      piece_len = 9'd258;
+    end else begin
+      piece_len = 9'(src_match - BLK_LEN_W'(3));
+    end
+  end
+
+  assign match_next    = src_match - BLK_LEN_W'(group_last ? piece_len : 9'd0);
+
+  // Literal bytes come from at most two words. The word holding the first
+  // literal is read unless it was the last one read, and a group that runs
+  // into the next word reads that one. A group that needs both words takes
+  // an extra op without literals for the first read.
+  assign first_word    = src_off[BLK_LEN_W-2:3];
+  assign spans         = (4'(src_off[2:0]) + 4'(lit_count)) > 4'd8;
+  assign have_first    = fetched_valid_q && (fetched_q == first_word);
+  assign need_nop      = (lit_count != '0) && !have_first && spans;
+  assign seq_new_word  = (lit_count != '0) && (!have_first || spans);
+  assign seq_read_word = have_first ? first_word + BLK_WORD_W'(1) : first_word;
+
+  // ==========================================================================
+  // Op stream
+  // ==========================================================================
+
+  always_comb begin
+    op         = '0;
+    op.set     = desc_q.set;
+    push       = 1'b0;
+    word_issue = 1'b0;
+    word_addr  = stored_word_q;
+    step       = 1'b0;
+    seqf_pop   = 1'b0;
+
+    case (state_q)
+      GEN_ABORT: begin
+        op.kind     = OP_ABORT;
+        op.set_free = 1'b1;
+        push        = 1'b1;
+      end
+      GEN_HEAD: begin
+        op.kind     = OP_BITS;
+        op.bits     = 32'({desc_q.btype, desc_q.final_blk});
+        op.bits_len = 6'd3;
+        push        = 1'b1;
+      end
+      GEN_STORED_LEN: begin
+        op.kind     = OP_BITS;
+        op.bits     = {~16'(desc_q.bytes), 16'(desc_q.bytes)};
+        op.bits_len = 6'd32;
+        op.align    = 1'b1;
+        push        = 1'b1;
+      end
+      GEN_STORED_DATA: begin
+        op.kind       = OP_WORD;
+        op.new_word   = 1'b1;
+        op.word_bytes = (stored_left_q >= BLK_LEN_W'(8)) ? 4'd8 : 4'(stored_left_q);
+        push          = (word_credit_q != '0);
+        word_issue    = push;
+      end
+      GEN_HDR: begin
+        op.kind     = OP_HDR;
+        op.hdr_addr = HDR_ADDR_W'(hdr_addr_q);
+        push        = 1'b1;
+      end
+      GEN_SEQ: begin
+        op.kind      = need_nop ? OP_NOP : OP_SEQ;
+        op.new_word  = seq_new_word;
+        op.lit_index = {seq_new_word && !spans, src_off[2:0]};
+        op.lit_count = need_nop ? 3'd0 : lit_count;
+        op.piece     = !need_nop && group_last && (src_match != '0);
+        op.piece_len = piece_len;
+        op.distance  = src_dist;
+        push         = src_valid && (!seq_new_word || (word_credit_q != '0));
+        word_issue   = push && seq_new_word;
+        word_addr    = need_nop ? first_word : seq_read_word;
+        step         = push && !need_nop;
+        seqf_pop     = push && !need_nop && !seq_active_q;
+      end
+      GEN_EOB: begin
+        op.kind     = OP_EOB;
+        op.set_free = 1'b1;
+        push        = 1'b1;
+      end
+      GEN_DONE: begin
+        op.kind = desc_q.final_blk ? OP_END : OP_NOP;
+        push    = 1'b1;
+        if (desc_q.btype == BTYPE_STORED) op.set_free = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // Without the op queue's room nothing moves.
+    if (!op_ready) begin
+      push       = 1'b0;
+      word_issue = 1'b0;
+      step       = 1'b0;
+      seqf_pop   = 1'b0;
+    end
+  end
+
+  assign op_valid = push;
+
+  assign enc_blk_byte_rd_en = word_issue;
+  assign enc_blk_byte_rd_buf = desc_q.buffer;
+  assign enc_blk_byte_rd_addr = word_addr;
+
+  // ==========================================================================
+  // Block sequencing
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= GEN_IDLE;
+      seq_active_q    <= 1'b0;
+      seq_left_q      <= '0;
+      fetched_valid_q <= 1'b0;
+      fetched_q       <= '0;
+      stored_word_q   <= '0;
+      stored_left_q   <= '0;
+      hdr_addr_q      <= '0;
+      word_credit_q   <= CREDIT_W'(WORD_CREDITS);
+      enc_blk_release <= 1'b0;
+    end else begin
+      enc_blk_release <= 1'b0;
+
+      case ({
+        word_issue, word_pop
+      })
+        2'b10:   word_credit_q <= word_credit_q - CREDIT_W'(1);
+        2'b01:   word_credit_q <= word_credit_q + CREDIT_W'(1);
+        default: ;
+      endcase
+
+      if (word_issue) begin
+        fetched_valid_q <= 1'b1;
+        fetched_q       <= word_addr;
+      end
+
+      case (state_q)
+        GEN_IDLE: begin
+          if (tree_enc_valid) begin
+            state_q         <= tree_enc_desc.abort ? GEN_ABORT : GEN_HEAD;
+            seq_left_q      <= tree_enc_desc.seq_count;
+            stored_word_q   <= '0;
+            stored_left_q   <= tree_enc_desc.bytes;
+            hdr_addr_q      <= '0;
+            fetched_valid_q <= 1'b0;
+          end
+        end
+        GEN_ABORT: begin
+          if (push) begin
+            state_q         <= GEN_IDLE;
+            enc_blk_release <= 1'b1;
+          end
+        end
+        GEN_HEAD: begin
+          if (push) begin
+            case (desc_q.btype)
+              BTYPE_STORED:  state_q <= GEN_STORED_LEN;
+              BTYPE_DYNAMIC: state_q <= (desc_q.hdr_count != '0) ? GEN_HDR : GEN_SEQ;
+              default:       state_q <= GEN_SEQ;
+            endcase
+          end
+        end
+        GEN_STORED_LEN: begin
+          if (push) state_q <= (desc_q.bytes != '0) ? GEN_STORED_DATA : GEN_DONE;
+        end
+        GEN_STORED_DATA: begin
+          if (push) begin
+            stored_word_q <= stored_word_q + BLK_WORD_W'(1);
+            stored_left_q <= stored_left_q - BLK_LEN_W'(op.word_bytes);
+            if (stored_left_q <= BLK_LEN_W'(8)) state_q <= GEN_DONE;
+          end
+        end
+        GEN_HDR: begin
+          if (push) begin
+            hdr_addr_q <= hdr_addr_q + (HDR_ADDR_W + 1)'(1);
+            if (hdr_addr_q + (HDR_ADDR_W + 1)'(1) == desc_q.hdr_count) state_q <= GEN_SEQ;
+          end
+        end
+        GEN_SEQ: begin
+          if (step) begin
+            if (!group_last) begin
+              seq_active_q <= 1'b1;
+              off_q        <= src_off + BLK_LEN_W'(4);
+              lit_left_q   <= src_lit - BLK_LEN_W'(4);
+              match_left_q <= src_match;
+              dist_q       <= src_dist;
+            end else if (match_next != '0) begin
+              seq_active_q <= 1'b1;
+              lit_left_q   <= '0;
+              match_left_q <= match_next;
+              dist_q       <= src_dist;
+            end else begin
+              seq_active_q <= 1'b0;
+              seq_left_q   <= seq_left_q - SEQ_CNT_W'(1);
+            end
+          end
+          if (!seq_active_q && !seqf_valid && (seq_left_q == '0)) state_q <= GEN_EOB;
+        end
+        GEN_EOB: begin
+          if (push) state_q <= GEN_DONE;
+        end
+        GEN_DONE: begin
+          if (push) begin
+            state_q         <= GEN_IDLE;
+            enc_blk_release <= 1'b1;
+          end
+        end
+        default: state_q <= GEN_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    enc_blk_release_buf <= desc_q.buffer;
+  end
+
+endmodule
