@@ -31,6 +31,9 @@ module ade_dfl_blk
     input  logic                  enc_blk_release_buf
 );
 
+  localparam int DESC_DEPTH = 4;
+  localparam int PENDING_W = 3;
+
   logic                              beat_take;
   logic                              beat_end;
 
@@ -54,6 +57,7 @@ module ade_dfl_blk
 
   logic                              desc_push;
   logic                              desc_ready;
+  logic      [        PENDING_W-1:0] pending_q;
   blk_desc_t                         desc_in;
   logic      [$bits(blk_desc_t)-1:0] desc_out;
 
@@ -67,13 +71,14 @@ module ade_dfl_blk
   // ==========================================================================
 
   // The matcher waits only while the buffer it would fill next still holds an
-  // earlier block.
-  assign match_blk_ready = !busy_q[fill_buf_q];
+  // earlier block. The descriptor count also bounds the queue, but aborts are
+  // one per job, so it never binds in practice.
+  assign match_blk_ready = !busy_q[fill_buf_q] && (pending_q < PENDING_W'(DESC_DEPTH));
   assign beat_take       = match_blk_valid && match_blk_ready;
   assign beat_end        = match_blk_beat.blk_end || match_blk_beat.abort;
 
-  // An abort takes its buffer like a block of no bytes and no sequences, so
-  // every descriptor holds a buffer until the encoder releases it.
+  // An abort drops the partial block and holds no buffer. The buffer is
+  // filled again by the next job.
   always_comb begin
     beat_desc           = '0;
     beat_desc.buffer    = fill_buf_q;
@@ -92,7 +97,7 @@ module ade_dfl_blk
       seq_ptr_q  <= '0;
     end else if (beat_take) begin
       if (beat_end) begin
-        fill_buf_q <= !fill_buf_q;
+        if (!match_blk_beat.abort) fill_buf_q <= !fill_buf_q;
         word_ptr_q <= '0;
         seq_ptr_q  <= '0;
       end else begin
@@ -107,7 +112,8 @@ module ade_dfl_blk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy_q[buffer] <= 1'b0;
-      end else if (beat_take && beat_end && (fill_buf_q == buffer[0])) begin
+      end else if (beat_take && match_blk_beat.blk_end && !match_blk_beat.abort &&
+                   (fill_buf_q == buffer[0])) begin
         busy_q[buffer] <= 1'b1;
       end else if (enc_blk_release && (enc_blk_release_buf == buffer[0])) begin
         busy_q[buffer] <= 1'b0;
@@ -203,8 +209,8 @@ module ade_dfl_blk
       .in_dist     (p1_seq_data_q.distance),
       .in_end      (p1_end_q),
       .in_desc     (p1_desc_q),
-      .clear_en    (enc_blk_release),
-      .clear_buf   (enc_blk_release_buf),
+      .release_en  (enc_blk_release),
+      .release_buf (enc_blk_release_buf),
       .view_buf    (tree_blk_count_buf),
       .litlen_count(blk_tree_litlen_count),
       .dist_count  (blk_tree_dist_count),
@@ -216,10 +222,18 @@ module ade_dfl_blk
   // Descriptors
   // ==========================================================================
 
-  // Each queued descriptor holds a buffer, so two entries never overflow.
+  // Descriptors in the count pipeline and the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if ((beat_take && beat_end) != (blk_tree_valid && blk_tree_ready)) begin
+      pending_q <= (beat_take && beat_end) ? pending_q + PENDING_W'(1) : pending_q - PENDING_W'(1);
+    end
+  end
+
   ade_fifo #(
       .WIDTH($bits(blk_desc_t)),
-      .DEPTH(2)
+      .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -97,7 +97,7 @@ module ade_dfl_blk_chk
   a_desc_buffer :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    blk_tree_valid |-> busy_q[blk_tree_desc.buffer]);
+    blk_tree_valid && !blk_tree_desc.abort |-> busy_q[blk_tree_desc.buffer]);
 
   a_fill_free_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) match_blk_ready |-> !busy_q[fill_buf_q]);

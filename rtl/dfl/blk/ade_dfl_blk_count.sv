@@ -18,8 +18,8 @@ module ade_dfl_blk_count
     input logic                      in_end,
     input blk_desc_t                 in_desc,
 
-    input  logic                                   clear_en,
-    input  logic                                   clear_buf,
+    input  logic                                   release_en,
+    input  logic                                   release_buf,
     input  logic                                   view_buf,
     output logic      [LITLEN_SYMS-1:0][CNT_W-1:0] litlen_count,
     output logic      [  DIST_SYMS-1:0][CNT_W-1:0] dist_count,
@@ -240,7 +240,10 @@ module ade_dfl_blk_count
     logic clear;
 
     assign update = p4_valid_q && (p4_buf_q == buffer[0]);
-    assign clear  = clear_en && (clear_buf == buffer[0]);
+    // A release clears the counts for the next block, and an abort clears
+    // the partial block's counts in order with the next job's updates.
+    assign clear = (release_en && (release_buf == buffer[0])) ||
+        (p4_end_q && p4_desc_q.abort && (p4_buf_q == buffer[0]));
 
     for (genvar sym = 0; sym < 256; sym++) begin : g_lit
       always_ff @(posedge clk or negedge rst_n) begin

@@ -44,8 +44,8 @@ module ade_dfl_enc
     output logic [OUT_CNT_W-1:0] enc_ctl_out_bytes
 );
 
-  localparam int OP_DEPTH = 4;
-  localparam int WORD_DEPTH = OP_DEPTH + 2;
+  localparam int OP_DEPTH = 6;
+  localparam int WORD_DEPTH = OP_DEPTH + 3;
   localparam int CHUNK_DEPTH = 12;
   localparam int CHUNK_CREDIT_W = 4;
 

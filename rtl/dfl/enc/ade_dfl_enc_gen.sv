@@ -327,9 +327,22 @@ module ade_dfl_enc_gen
 
   assign op_valid = push;
 
-  assign enc_blk_byte_rd_en = word_issue;
-  assign enc_blk_byte_rd_buf = desc_q.buffer;
-  assign enc_blk_byte_rd_addr = word_addr;
+  // Word reads leave from flops, because the split logic above takes most
+  // of the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_blk_byte_rd_en <= 1'b0;
+    end else begin
+      enc_blk_byte_rd_en <= word_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_issue) begin
+      enc_blk_byte_rd_buf  <= desc_q.buffer;
+      enc_blk_byte_rd_addr <= word_addr;
+    end
+  end
 
   // ==========================================================================
   // Block sequencing
@@ -375,10 +388,7 @@ module ade_dfl_enc_gen
           end
         end
         GEN_ABORT: begin
-          if (push) begin
-            state_q         <= GEN_IDLE;
-            enc_blk_release <= 1'b1;
-          end
+          if (push) state_q <= GEN_IDLE;
         end
         GEN_HEAD: begin
           if (push) begin
