@@ -71,7 +71,10 @@ module ade_dfl_enc
   logic                               chunk_in_ready;
   chunk_t                             chunk_in;
   logic                               chunk_valid;
-  logic                               chunk_ready;
+  logic                               chunk_pop;
+  logic                               next_valid_q;
+  chunk_t                             next_chunk_q;
+  logic                               next_take;
   logic    [ $bits(chunk_t)-1:0]      chunk_data;
 
   // ==========================================================================
@@ -180,7 +183,7 @@ module ade_dfl_enc
       chunk_credit_q <= CHUNK_CREDIT_W'(CHUNK_DEPTH);
     end else begin
       case ({
-        op_pop, chunk_valid && chunk_ready
+        op_pop, chunk_pop
       })
         2'b10:   chunk_credit_q <= chunk_credit_q - CHUNK_CREDIT_W'(1);
         2'b01:   chunk_credit_q <= chunk_credit_q + CHUNK_CREDIT_W'(1);
@@ -222,13 +225,29 @@ module ade_dfl_enc
       .in_ready (chunk_in_ready),
       .in_data  (chunk_in),
       .out_valid(chunk_valid),
-      .out_ready(chunk_ready),
+      .out_ready(chunk_pop),
       .out_data (chunk_data),
       // The FIFO checker covers the count.
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // The packer takes its chunk from a register, so the queue's read mux is
+  // not in front of the accumulator's shift.
+  assign chunk_pop = chunk_valid && (!next_valid_q || next_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+    end else if (!next_valid_q || next_take) begin
+      next_valid_q <= chunk_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_pop) next_chunk_q <= chunk_t'(chunk_data);
+  end
 
   // ==========================================================================
   // Packer
@@ -237,9 +256,9 @@ module ade_dfl_enc
   ade_dfl_enc_pack u_pack (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chunk_valid       (chunk_valid),
-      .chunk_ready       (chunk_ready),
-      .chunk             (chunk_t'(chunk_data)),
+      .chunk_valid       (next_valid_q),
+      .chunk_ready       (next_take),
+      .chunk             (next_chunk_q),
       .deflate_out_tvalid(deflate_out_tvalid),
       .deflate_out_tready(deflate_out_tready),
       .deflate_out_tdata (deflate_out_tdata),

@@ -32,8 +32,19 @@ module ade_dfl_enc_chk
     input logic chunk_in_ready,
     input logic op_pop,
     input logic word_pop,
-    input logic word_valid
+    input logic word_valid,
+
+    input logic [3:0] chunk_credit_q,
+    input logic [8:0] pack_fill_q,
+    input logic [1:0] pack_state_q,
+    input logic       seqf_push,
+    input logic       seqf_in_ready,
+    input logic       enc_ctl_done
 );
+
+  localparam int CHUNK_DEPTH = 12;
+
+  logic [2:0] open_blocks_q;
 
   logic [1:0] set_busy_q;
   logic       expect_set_q;
@@ -148,6 +159,62 @@ module ade_dfl_enc_chk
   a_release_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) enc_blk_release |=> !enc_blk_release);
 
+  // ==========================================================================
+  // Credits and packer
+  // ==========================================================================
+
+  a_chunk_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_credit_q <= 4'(CHUNK_DEPTH));
+
+  a_seq_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seqf_push |-> seqf_in_ready);
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_fill_q <= 9'd256);
+
+  // The flush pads to a byte before its last beat.
+  a_flush_whole_bytes :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pack_state_q == 2'd1) |-> (pack_fill_q[2:0] == 3'd0));
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_ctl_done |-> $past(
+      deflate_out_tvalid && deflate_out_tready && deflate_out_tlast
+  ));
+
+  // ==========================================================================
+  // Block buffer releases
+  // ==========================================================================
+
+  // Every descriptor without abort is released exactly once, and an abort
+  // descriptor never is.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_blocks_q <= '0;
+    end else begin
+      case ({
+        tree_enc_valid && tree_enc_ready && !tree_enc_desc.abort, enc_blk_release
+      })
+        2'b10:   open_blocks_q <= open_blocks_q + 3'd1;
+        2'b01:   open_blocks_q <= open_blocks_q - 3'd1;
+        default: ;
+      endcase
+    end
+  end
+
+  a_release_open :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_blk_release |-> (open_blocks_q != '0));
+
+  a_one_block_open :
+  assert property (@(posedge clk) disable iff (!rst_n) open_blocks_q <= 3'd1);
+
 endmodule
 
-bind ade_dfl_enc ade_dfl_enc_chk u_chk (.*);
+bind ade_dfl_enc ade_dfl_enc_chk u_chk (
+    .*,
+    .pack_fill_q  (u_pack.fill_q),
+    .pack_state_q (u_pack.state_q),
+    .seqf_push    (u_gen.r2_valid_q),
+    .seqf_in_ready(u_gen.seqf_in_ready)
+);

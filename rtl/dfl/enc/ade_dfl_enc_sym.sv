@@ -145,19 +145,33 @@ module ade_dfl_enc_sym
   // Stage 2: length and distance codes
   // ==========================================================================
 
-  logic                s2_valid_q;
+  logic                                                  s2_valid_q;
   // Only the fields read after stage 1 are used from here on.
   /* verilator lint_off UNUSEDSIGNAL */
-  enc_op_t             s2_op_q;
+  enc_op_t                                               s2_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [ 3:0][7:0] s2_lits_q;
-  logic    [63:0]      s2_word_q;
-  logic    [ 4:0]      s2_len_sym_q;
-  logic    [ 2:0]      s2_len_extra_bits_q;
-  logic    [ 4:0]      s2_len_extra_q;
-  logic    [ 4:0]      s2_dist_sym_q;
-  logic    [ 3:0]      s2_dist_extra_bits_q;
-  logic    [12:0]      s2_dist_extra_q;
+  logic    [        3:0][              7:0]              s2_lits_q;
+  logic    [       63:0]                                 s2_word_q;
+  logic    [        4:0]                                 s2_len_sym_q;
+  logic    [        2:0]                                 s2_len_extra_bits_q;
+  logic    [        4:0]                                 s2_len_extra_q;
+  logic    [        4:0]                                 s2_dist_sym_q;
+  logic    [        3:0]                                 s2_dist_extra_bits_q;
+  logic    [       12:0]                                 s2_dist_extra_q;
+  logic    [ENTRY_W-1:0]                                 s2_hdr_entry_q;
+
+  // The header entry is read a stage early, since its table is the largest.
+  logic    [        1:0][2**HDR_ADDR_W-1:0][ENTRY_W-1:0] hdr_view;
+  logic    [        1:0][      ENTRY_W-1:0]              hdr_read;
+
+  always_comb begin
+    for (int set = 0; set < 2; set++) begin
+      for (int entry = 0; entry < 2 ** HDR_ADDR_W; entry++) begin
+        hdr_view[set][entry] = (entry < HDR_DEPTH) ? hdr_q[set][entry] : '0;
+      end
+      hdr_read[set] = hdr_view[set][s1_op_q.hdr_addr];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +190,7 @@ module ade_dfl_enc_sym
       {s2_dist_sym_q, s2_dist_extra_bits_q, s2_dist_extra_q} <= dist_code(s1_op_q.distance);
       // End of block takes the length lane as symbol 256.
       if (s1_op_q.kind == OP_EOB) s2_len_sym_q <= '0;
+      s2_hdr_entry_q <= hdr_read[s1_op_q.set];
     end
   end
 
@@ -183,51 +198,53 @@ module ade_dfl_enc_sym
   // Stage 3: table reads
   // ==========================================================================
 
-  logic                                      s3_valid_q;
-  op_kind_e                                  s3_kind_q;
-  logic     [              3:0][ CODE_W-1:0] s3_lit_code_q;
-  logic     [              3:0][        4:0] s3_lit_len_q;
-  logic     [             31:0]              s3_head_code_q;
-  logic     [              5:0]              s3_head_len_q;
-  logic     [              4:0]              s3_head_extra_q;
-  logic     [              2:0]              s3_head_extra_bits_q;
-  logic     [       CODE_W-1:0]              s3_dist_code_q;
-  logic     [              4:0]              s3_dist_len_q;
-  logic     [             12:0]              s3_dist_extra_q;
-  logic     [              3:0]              s3_dist_extra_bits_q;
-  logic     [             63:0]              s3_word_q;
-  logic     [              3:0]              s3_word_bytes_q;
-  logic                                      s3_align_q;
+  logic                                             s3_valid_q;
+  op_kind_e                                         s3_kind_q;
+  logic     [        3:0][ CODE_W-1:0]              s3_lit_code_q;
+  logic     [        3:0][        4:0]              s3_lit_len_q;
+  logic     [       31:0]                           s3_head_code_q;
+  logic     [        5:0]                           s3_head_len_q;
+  logic     [        4:0]                           s3_head_extra_q;
+  logic     [        2:0]                           s3_head_extra_bits_q;
+  logic     [ CODE_W-1:0]                           s3_dist_code_q;
+  logic     [        4:0]                           s3_dist_len_q;
+  logic     [       12:0]                           s3_dist_extra_q;
+  logic     [        3:0]                           s3_dist_extra_bits_q;
+  logic     [       63:0]                           s3_word_q;
+  logic     [        3:0]                           s3_word_bytes_q;
+  logic                                             s3_align_q;
 
-  logic     [      ENTRY_W-1:0]              head_entry;
-  logic     [      ENTRY_W-1:0]              dist_entry;
-  logic     [              3:0][ENTRY_W-1:0] lit_entry;
+  logic     [ENTRY_W-1:0]                           head_entry;
+  logic     [ENTRY_W-1:0]                           dist_entry;
+  logic     [        3:0][ENTRY_W-1:0]              lit_entry;
 
-  // Views padded to a power of two, so no read passes a table's end
-  logic     [             31:0][ENTRY_W-1:0] dist_view;
-  logic     [             31:0][ENTRY_W-1:0] len_view;
-  logic     [2**HDR_ADDR_W-1:0][ENTRY_W-1:0] hdr_view;
+  // Both sets are read and the set picks late, so the set flop drives only
+  // the last mux. The length view is padded to a power of two, so no read
+  // passes the table's end.
+  logic     [        1:0][        3:0][ENTRY_W-1:0] lit_read;
+  logic     [        1:0][ENTRY_W-1:0]              len_read;
+  logic     [        1:0][ENTRY_W-1:0]              dist_read;
+  logic     [        1:0][       31:0][ENTRY_W-1:0] dist_view;
+  logic     [        1:0][       31:0][ENTRY_W-1:0] len_view;
 
   always_comb begin
     dist_view = '0;
     len_view  = '0;
-    for (int sym = 0; sym < DIST_SYMS; sym++) dist_view[sym] = dist_q[s2_op_q.set][sym];
-    for (int sym = EOB_SYM; sym < LITLEN_SYMS; sym++) begin
-      len_view[sym-EOB_SYM] = litlen_q[s2_op_q.set][sym];
-    end
-    for (int entry = 0; entry < 2 ** HDR_ADDR_W; entry++) begin
-      hdr_view[entry] = (entry < HDR_DEPTH) ? hdr_q[s2_op_q.set][entry] : '0;
+    for (int set = 0; set < 2; set++) begin
+      for (int sym = 0; sym < DIST_SYMS; sym++) dist_view[set][sym] = dist_q[set][sym];
+      for (int sym = EOB_SYM; sym < LITLEN_SYMS; sym++) begin
+        len_view[set][sym-EOB_SYM] = litlen_q[set][sym];
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        lit_read[set][lane] = litlen_q[set][s2_lits_q[lane]];
+      end
+      len_read[set]  = len_view[set][s2_len_sym_q];
+      dist_read[set] = dist_view[set][s2_dist_sym_q];
     end
 
-    for (int lane = 0; lane < 4; lane++) begin
-      lit_entry[lane] = litlen_q[s2_op_q.set][s2_lits_q[lane]];
-    end
-    dist_entry = dist_view[s2_dist_sym_q];
-    if (s2_op_q.kind == OP_HDR) begin
-      head_entry = hdr_view[s2_op_q.hdr_addr];
-    end else begin
-      head_entry = len_view[s2_len_sym_q];
-    end
+    lit_entry  = lit_read[s2_op_q.set];
+    dist_entry = dist_read[s2_op_q.set];
+    head_entry = (s2_op_q.kind == OP_HDR) ? s2_hdr_entry_q : len_read[s2_op_q.set];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
