@@ -153,6 +153,9 @@ module ade_dfl_tree
   logic      [            2:0]            clen_len_q        [CLEN_SYMS];
   logic      [            6:0]            clen_code_q       [CLEN_SYMS];
   logic      [     SIZE_W-1:0]            rle_bits_q;
+  logic      [      RLE_W-1:0]            cwalk2_count;
+  logic      [            6:0]            run_code;
+  logic      [            2:0]            run_len;
   logic      [            4:0]            hclen;
   logic      [            4:0]            hclen_q;
 
@@ -163,6 +166,7 @@ module ade_dfl_tree
   logic      [     SIZE_W-1:0]            stored_bits_q;
   logic      [     SIZE_W-1:0]            dyn_bits;
   logic                                   pick_stored;
+  logic      [            2:0]            stored_pad;
   logic                                   pick_fixed;
   logic      [     DSYM_W-1:0]            fixed_dist;
   btype_e                                 btype_q;
@@ -412,8 +416,14 @@ module ade_dfl_tree
   end
 
   always_ff @(posedge clk) begin
-    lit_count_q  <= blk_tree_litlen_count[lit_index];
-    dist_count_q <= dist_index_ok ? blk_tree_dist_count[dist_index] : '0;
+    lit_count_q  <= '0;
+    dist_count_q <= '0;
+    for (int s = 0; s < LITLEN_SYMS; s++) begin
+      if (lit_index == SYM_W'(s)) lit_count_q <= blk_tree_litlen_count[s];
+    end
+    for (int s = 0; s < DIST_SYMS; s++) begin
+      if (dist_index_ok && dist_index == DSYM_W'(s)) dist_count_q <= blk_tree_dist_count[s];
+    end
   end
 
   // ==========================================================================
@@ -513,7 +523,10 @@ module ade_dfl_tree
 
   always_ff @(posedge clk) begin
     clen_scan_sym_q   <= CSYM_W'(index_q);
-    clen_scan_count_q <= (index_q < SYM_W'(CLEN_SYMS)) ? clen_count[CSYM_W'(index_q)] : '0;
+    clen_scan_count_q <= '0;
+    for (int s = 0; s < CLEN_SYMS; s++) begin
+      if (index_q == SYM_W'(s)) clen_scan_count_q <= clen_count[s];
+    end
   end
 
   ade_dfl_tree_build #(
@@ -622,7 +635,7 @@ module ade_dfl_tree
     if (clen_start) begin
       rle_bits_q <= '0;
     end else if (cwalk2_valid_q) begin
-      rle_bits_q <= rle_bits_q + SIZE_W'(clen_count[cwalk2_sym_q]) * SIZE_W'(clen_len);
+      rle_bits_q <= rle_bits_q + SIZE_W'(cwalk2_count) * SIZE_W'(clen_len);
     end
   end
 
@@ -631,6 +644,21 @@ module ade_dfl_tree
       if (cwalk2_valid_q && cwalk2_sym_q == CSYM_W'(s)) begin
         clen_len_q[s]  <= clen_len;
         clen_code_q[s] <= clen_code;
+      end
+    end
+  end
+
+  // Count of the code-length symbol in the walk, and code of the run symbol
+  // read back from the store
+  always_comb begin
+    cwalk2_count = '0;
+    run_code     = '0;
+    run_len      = '0;
+    for (int s = 0; s < CLEN_SYMS; s++) begin
+      if (cwalk2_sym_q == CSYM_W'(s)) cwalk2_count = clen_count[s];
+      if (rle_rd_sym == 5'(s)) begin
+        run_code = clen_code_q[s];
+        run_len  = clen_len_q[s];
       end
     end
   end
@@ -656,9 +684,11 @@ module ade_dfl_tree
           SIZE_W'(7) * SIZE_W'(clen_count[18]);
       dyn_body_q <= dyn_acc_q + extra_acc_q;
       fixed_bits_q <= SIZE_W'(3) + fixed_acc_q;
-      stored_bits_q <= SIZE_W'(35) + SIZE_W'(3'd5 - bit_pos_q) + SIZE_W'({desc_q.bytes, 3'b000});
+      stored_bits_q <= SIZE_W'(35) + SIZE_W'(stored_pad) + SIZE_W'({desc_q.bytes, 3'b000});
     end
   end
+
+  assign stored_pad = 3'd5 - bit_pos_q;
 
   // Stored wins every tie, then fixed
   assign dyn_bits    = dyn_head_q + dyn_body_q;
@@ -746,11 +776,8 @@ module ade_dfl_tree
           wr_bits_q <= CODE_BITS_W'(3);
         end
         default: begin
-          wr_code_q <= CODE_W'(clen_code_q[rle_rd_sym]) |
-              (CODE_W'(rle_rd_extra) << clen_len_q[rle_rd_sym]);
-          wr_bits_q <= CODE_BITS_W'(clen_len_q[rle_rd_sym]) + CODE_BITS_W'(run_extra_bits(
-              rle_rd_sym
-          ));
+          wr_code_q <= CODE_W'(run_code) | (CODE_W'(rle_rd_extra) << run_len);
+          wr_bits_q <= CODE_BITS_W'(run_len) + CODE_BITS_W'(run_extra_bits(rle_rd_sym));
         end
       endcase
     end else if (index_q < SYM_W'(LITLEN_SYMS)) begin

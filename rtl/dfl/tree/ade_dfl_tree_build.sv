@@ -94,7 +94,7 @@ module ade_dfl_tree_build #(
   logic                 level_deep;
 
   // Length counts and overflow fix
-  logic   [  NUM_W-1:0] bl_count_q    [1:LIMIT];
+  logic   [  NUM_W-1:0] bl_count_q    [LIMIT+1];
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
   logic                 fix_found;
@@ -106,13 +106,15 @@ module ade_dfl_tree_build #(
   logic   [  NUM_W-1:0] cum_run_q;
   logic   [  NUM_W-1:0] cum_run;
   logic   [  LEN_W-1:0] cum_index;
-  logic   [  LIMIT-1:0] next_code_q   [1:LIMIT];
-  logic   [  NUM_W-1:0] cum_q         [1:LIMIT];
+  logic   [  LIMIT-1:0] next_code_q   [LIMIT+1];
+  logic   [  NUM_W-1:0] cum_q         [LIMIT+1];
 
   // Walk
   logic                 walk_valid_q;
   logic   [  LEN_W-1:0] walk_len_q;
   logic   [  LEN_W-1:0] walk_len;
+  logic   [  SYM_W-1:0] walk_rank;
+  logic                 walk_has_len;
   logic   [  LIMIT-1:0] walk_code;
   logic   [  LIMIT-1:0] walk_code_rev;
   logic   [    LEN_W:0] walk_shift;
@@ -196,10 +198,9 @@ module ade_dfl_tree_build #(
   end
 
   always_comb begin
-    code_run = (code_step_q == LEN_W'(1)) ? '0 :
-        ((code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1);
+    code_run  = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
     cum_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
-    cum_run = cum_run_q + bl_count_q[cum_index];
+    cum_run   = cum_run_q + bl_count_q[cum_index];
   end
 
   // ==========================================================================
@@ -377,7 +378,7 @@ module ade_dfl_tree_build #(
 
   always_ff @(posedge clk) begin
     if (start) begin
-      for (int k = 1; k <= LIMIT; k++) bl_count_q[k] <= '0;
+      for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
       depth_q       <= '0;
       level_nodes_q <= SYM_W'(1);
       level_left_q  <= SYM_W'(1);
@@ -436,15 +437,23 @@ module ade_dfl_tree_build #(
   // The length of a symbol follows from its rank: the first bl_count[LIMIT]
   // ranks get LIMIT, the next bl_count[LIMIT-1] get LIMIT-1, and so on.
   always_comb begin
+    walk_rank    = '0;
+    walk_has_len = 1'b0;
+    for (int s = 0; s < SYMS; s++) begin
+      if (walk_sym == SYM_W'(s)) begin
+        walk_rank    = rank_q[s];
+        walk_has_len = has_len_q[s];
+      end
+    end
     walk_len = '0;
     for (int k = 1; k <= LIMIT; k++) begin
-      if (NUM_W'(rank_q[walk_sym]) < cum_q[k]) walk_len = walk_len + 1'b1;
+      if (NUM_W'(walk_rank) < cum_q[k]) walk_len = walk_len + 1'b1;
     end
-    if (!has_len_q[walk_sym]) walk_len = '0;
+    if (!walk_has_len) walk_len = '0;
   end
 
   always_comb begin
-    walk_code = next_code_q[(walk_len_q=='0)?LEN_W'(1) : walk_len_q];
+    walk_code = next_code_q[walk_len_q];
     for (int i = 0; i < LIMIT; i++) walk_code_rev[i] = walk_code[LIMIT-1-i];
     walk_shift = (LEN_W + 1)'(LIMIT) - (LEN_W + 1)'(walk_len_q);
   end
