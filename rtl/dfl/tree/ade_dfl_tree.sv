@@ -87,6 +87,10 @@ module ade_dfl_tree
   logic                                   scan_valid_q;
   logic      [      SYM_W-1:0]            scan_sym_q;
   logic                                   scan_prod_valid_q;
+  logic      [            3:0]            lit_cost_q;
+  logic      [            3:0]            lit_extra_q;
+  logic      [            4:0]            dist_cost_q;
+  logic      [            3:0]            dist_extra_q;
   logic      [     SIZE_W-1:0]            prod_lit_fixed_q;
   logic      [     SIZE_W-1:0]            prod_dist_fixed_q;
   logic      [     SIZE_W-1:0]            prod_lit_extra_q;
@@ -129,6 +133,10 @@ module ade_dfl_tree
   logic      [            3:0]            walk_len;
   logic      [           14:0]            walk_code;
   logic                                   walk_last;
+  logic                                   walk_mid_valid_q;
+  logic                                   walk_mid_dist_q;
+  logic      [      SYM_W-1:0]            walk_mid_sym_q;
+  logic      [      CNT_W-1:0]            walk_mid_count_q;
   logic                                   walk_prod_valid_q;
   logic      [     SIZE_W-1:0]            walk_prod_q;
   logic      [     SIZE_W-1:0]            dyn_acc_q;
@@ -148,6 +156,8 @@ module ade_dfl_tree
   // Code-length code
   logic                                   cwalk1_valid_q;
   logic      [     CSYM_W-1:0]            cwalk1_sym_q;
+  logic                                   cwalk_mid_valid_q;
+  logic      [     CSYM_W-1:0]            cwalk_mid_sym_q;
   logic                                   cwalk2_valid_q;
   logic      [     CSYM_W-1:0]            cwalk2_sym_q;
   logic      [            2:0]            clen_len_q        [CLEN_SYMS];
@@ -443,17 +453,15 @@ module ade_dfl_tree
   // Extra bits count the same in fixed and dynamic coding, so they are
   // summed once.
   always_ff @(posedge clk) begin
-    scan_sym_q <= index_q;
-    prod_lit_fixed_q <= SIZE_W'(lit_count_q) * SIZE_W'(lit_fixed_len(
-        scan_sym_q
-    ) + lit_extra_bits(
-        scan_sym_q
-    ));
-    prod_lit_extra_q <= SIZE_W'(lit_count_q) * SIZE_W'(lit_extra_bits(scan_sym_q));
-    prod_dist_fixed_q <= SIZE_W'(dist_count_q) * SIZE_W'(4'd5 + dist_extra_bits(
-        DSYM_W'(scan_sym_q)
-    ));
-    prod_dist_extra_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_extra_bits(DSYM_W'(scan_sym_q)));
+    scan_sym_q        <= index_q;
+    lit_cost_q        <= lit_fixed_len(index_q) + lit_extra_bits(index_q);
+    lit_extra_q       <= lit_extra_bits(index_q);
+    dist_cost_q       <= 4'd5 + dist_extra_bits(DSYM_W'(index_q));
+    dist_extra_q      <= dist_extra_bits(DSYM_W'(index_q));
+    prod_lit_fixed_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_cost_q);
+    prod_lit_extra_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_extra_q);
+    prod_dist_fixed_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_cost_q);
+    prod_dist_extra_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_extra_q);
     if (build_start) begin
       fixed_acc_q <= '0;
       extra_acc_q <= '0;
@@ -561,22 +569,27 @@ module ade_dfl_tree
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk1_valid_q     <= 1'b0;
+      walk_mid_valid_q  <= 1'b0;
       walk2_valid_q     <= 1'b0;
       walk_prod_valid_q <= 1'b0;
     end else begin
       walk1_valid_q     <= (state_q == S_WALK);
-      walk2_valid_q     <= walk1_valid_q;
+      walk_mid_valid_q  <= walk1_valid_q;
+      walk2_valid_q     <= walk_mid_valid_q;
       walk_prod_valid_q <= walk2_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    walk1_dist_q  <= dist_walk;
-    walk1_sym_q   <= dist_walk ? SYM_W'(dist_index) : index_q;
-    walk2_dist_q  <= walk1_dist_q;
-    walk2_sym_q   <= walk1_sym_q;
-    walk2_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
-    walk_prod_q   <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
+    walk1_dist_q     <= dist_walk;
+    walk1_sym_q      <= dist_walk ? SYM_W'(dist_index) : index_q;
+    walk_mid_dist_q  <= walk1_dist_q;
+    walk_mid_sym_q   <= walk1_sym_q;
+    walk_mid_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
+    walk2_dist_q     <= walk_mid_dist_q;
+    walk2_sym_q      <= walk_mid_sym_q;
+    walk2_count_q    <= walk_mid_count_q;
+    walk_prod_q      <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
     if (build_start) begin
       dyn_acc_q <= '0;
     end else if (walk_prod_valid_q) begin
@@ -621,17 +634,20 @@ module ade_dfl_tree
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cwalk1_valid_q <= 1'b0;
-      cwalk2_valid_q <= 1'b0;
+      cwalk1_valid_q    <= 1'b0;
+      cwalk_mid_valid_q <= 1'b0;
+      cwalk2_valid_q    <= 1'b0;
     end else begin
-      cwalk1_valid_q <= clen_walk;
-      cwalk2_valid_q <= cwalk1_valid_q;
+      cwalk1_valid_q    <= clen_walk;
+      cwalk_mid_valid_q <= cwalk1_valid_q;
+      cwalk2_valid_q    <= cwalk_mid_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     cwalk1_sym_q <= CSYM_W'(index_q);
-    cwalk2_sym_q <= cwalk1_sym_q;
+    cwalk_mid_sym_q <= cwalk1_sym_q;
+    cwalk2_sym_q    <= cwalk_mid_sym_q;
     if (clen_start) begin
       rle_bits_q <= '0;
     end else if (cwalk2_valid_q) begin

@@ -21,7 +21,7 @@ module ade_dfl_tree_build #(
     output logic             done,
     output logic [SYM_W-1:0] top_sym,
 
-    // Every symbol in ascending order, result two cycles later
+    // Every symbol in ascending order, result three cycles later
     input  logic             walk_valid,
     input  logic [SYM_W-1:0] walk_sym,
     output logic             code_valid,
@@ -49,18 +49,18 @@ module ade_dfl_tree_build #(
 
   // Leaves sorted by count, then symbol
   logic   [   SYMS-1:0] leaf_valid_q;
-  logic   [COUNT_W-1:0] leaf_count_q  [   SYMS];
-  logic   [  SYM_W-1:0] leaf_sym_q    [   SYMS];
+  logic   [COUNT_W-1:0] leaf_count_q   [   SYMS];
+  logic   [  SYM_W-1:0] leaf_sym_q     [   SYMS];
   logic   [   SYMS-1:0] leaf_le;
 
   // Node queue and internal children per node, newest first
   logic   [  NODES-1:0] node_valid_q;
-  logic   [COUNT_W-1:0] node_weight_q [  NODES];
-  logic   [        1:0] child_q       [  STACK];
+  logic   [COUNT_W-1:0] node_weight_q  [  NODES];
+  logic   [        1:0] child_q        [  STACK];
 
   // Rank of each symbol along the sorted list
   logic   [   SYMS-1:0] has_len_q;
-  logic   [  SYM_W-1:0] rank_q        [   SYMS];
+  logic   [  SYM_W-1:0] rank_q         [   SYMS];
   logic   [  SYM_W-1:0] rank_next_q;
 
   logic   [  NUM_W-1:0] used_q;
@@ -73,8 +73,9 @@ module ade_dfl_tree_build #(
   // Merge step
   logic                 first_leaf;
   logic                 second_leaf;
-  logic   [COUNT_W-1:0] weight_first;
-  logic   [COUNT_W-1:0] weight_second;
+  logic   [COUNT_W-1:0] sum_leaves;
+  logic   [COUNT_W-1:0] sum_mixed;
+  logic   [COUNT_W-1:0] sum_nodes;
   logic   [COUNT_W-1:0] weight_sum;
   logic   [        1:0] leaf_take;
   logic   [        1:0] node_take;
@@ -94,7 +95,7 @@ module ade_dfl_tree_build #(
   logic                 level_deep;
 
   // Length counts and overflow fix
-  logic   [  NUM_W-1:0] bl_count_q    [LIMIT+1];
+  logic   [  NUM_W-1:0] bl_count_q     [LIMIT+1];
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
   logic                 fix_found;
@@ -106,8 +107,8 @@ module ade_dfl_tree_build #(
   logic   [  NUM_W-1:0] cum_run_q;
   logic   [  NUM_W-1:0] cum_run;
   logic   [  LEN_W-1:0] cum_index;
-  logic   [  LIMIT-1:0] next_code_q   [LIMIT+1];
-  logic   [  NUM_W-1:0] cum_q         [LIMIT+1];
+  logic   [  LIMIT-1:0] next_code_q    [LIMIT+1];
+  logic   [  NUM_W-1:0] cum_q          [LIMIT+1];
 
   // Walk
   logic                 walk_valid_q;
@@ -115,6 +116,9 @@ module ade_dfl_tree_build #(
   logic   [  LEN_W-1:0] walk_len;
   logic   [  SYM_W-1:0] walk_rank;
   logic                 walk_has_len;
+  logic                 rank_valid_q;
+  logic   [  SYM_W-1:0] walk_rank_q;
+  logic                 walk_has_len_q;
   logic   [  LIMIT-1:0] walk_code;
   logic   [  LIMIT-1:0] walk_code_rev;
   logic   [    LEN_W:0] walk_shift;
@@ -138,21 +142,26 @@ module ade_dfl_tree_build #(
   // Merge step
   // ==========================================================================
 
-  // Two picks a cycle from the heads of both queues, the leaf on a tie
+  // Two picks a cycle from the heads of both queues, the leaf on a tie. The
+  // three possible sums are formed beside the compares, which keeps the
+  // adder off the path through the picks.
   always_comb begin
+    sum_leaves = leaf_count_q[0] + leaf_count_q[1];
+    sum_mixed  = leaf_count_q[0] + node_weight_q[0];
+    sum_nodes  = node_weight_q[0] + node_weight_q[1];
+
     first_leaf = leaf_valid_q[0] && (!node_valid_q[0] || (leaf_count_q[0] <= node_weight_q[0]));
     if (first_leaf) begin
       second_leaf = leaf_valid_q[1] && (!node_valid_q[0] || (leaf_count_q[1] <= node_weight_q[0]));
-      weight_first = leaf_count_q[0];
-      weight_second = second_leaf ? leaf_count_q[1] : node_weight_q[0];
     end else begin
       second_leaf = leaf_valid_q[0] && (!node_valid_q[1] || (leaf_count_q[0] <= node_weight_q[1]));
-      weight_first = node_weight_q[0];
-      weight_second = second_leaf ? leaf_count_q[0] : node_weight_q[1];
     end
-    weight_sum = weight_first + weight_second;
-    leaf_take  = 2'(first_leaf) + 2'(second_leaf);
-    node_take  = 2'd2 - leaf_take;
+
+    if (first_leaf && second_leaf) weight_sum = sum_leaves;
+    else if (first_leaf || second_leaf) weight_sum = sum_mixed;
+    else weight_sum = sum_nodes;
+    leaf_take = 2'(first_leaf) + 2'(second_leaf);
+    node_take = 2'd2 - leaf_take;
   end
 
   // The new node goes to the first free cell after the taken nodes leave
@@ -447,9 +456,9 @@ module ade_dfl_tree_build #(
     end
     walk_len = '0;
     for (int k = 1; k <= LIMIT; k++) begin
-      if (NUM_W'(walk_rank) < cum_q[k]) walk_len = walk_len + 1'b1;
+      if (NUM_W'(walk_rank_q) < cum_q[k]) walk_len = walk_len + 1'b1;
     end
-    if (!walk_has_len) walk_len = '0;
+    if (!walk_has_len_q) walk_len = '0;
   end
 
   always_comb begin
@@ -460,18 +469,22 @@ module ade_dfl_tree_build #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rank_valid_q <= 1'b0;
       walk_valid_q <= 1'b0;
       code_valid_q <= 1'b0;
     end else begin
-      walk_valid_q <= walk_valid && (phase_q == PH_DONE);
+      rank_valid_q <= walk_valid && (phase_q == PH_DONE);
+      walk_valid_q <= rank_valid_q;
       code_valid_q <= walk_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    walk_len_q  <= walk_len;
-    code_len_q  <= walk_len_q;
-    code_bits_q <= (walk_len_q == '0) ? '0 : walk_code_rev >> walk_shift;
+    walk_rank_q    <= walk_rank;
+    walk_has_len_q <= walk_has_len;
+    walk_len_q     <= walk_len;
+    code_len_q     <= walk_len_q;
+    code_bits_q    <= (walk_len_q == '0) ? '0 : walk_code_rev >> walk_shift;
   end
 
   assign done       = (phase_q == PH_DONE);

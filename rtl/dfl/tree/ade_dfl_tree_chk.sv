@@ -34,6 +34,64 @@ module ade_dfl_tree_chk
     input logic cwalk2_valid_q
 );
 
+  localparam int BUDGET = 1536;
+
+  logic        block_open_q;
+  logic        block_abort_q;
+  logic        offered_q;
+  logic [10:0] block_cycles_q;
+  logic        expect_set_q;
+
+  // ==========================================================================
+  // Block tracking
+  // ==========================================================================
+
+  // Cycles from taking a descriptor to offering its encoder descriptor, not
+  // counting the cycles in which the named set is still busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_open_q   <= 1'b0;
+      block_abort_q  <= 1'b0;
+      offered_q      <= 1'b0;
+      block_cycles_q <= '0;
+      expect_set_q   <= 1'b0;
+    end else begin
+      if (blk_tree_valid && blk_tree_ready) begin
+        block_open_q   <= 1'b1;
+        block_abort_q  <= blk_tree_desc.abort;
+        offered_q      <= 1'b0;
+        block_cycles_q <= '0;
+      end else if (block_open_q && !offered_q && !set_busy_q[set_q] && block_cycles_q != '1) begin
+        block_cycles_q <= block_cycles_q + 1'b1;
+      end
+      if (tree_enc_valid) offered_q <= 1'b1;
+      if (tree_enc_valid && tree_enc_ready) begin
+        block_open_q <= 1'b0;
+        expect_set_q <= !expect_set_q;
+      end
+    end
+  end
+
+  a_budget :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tree_enc_valid && !offered_q |-> block_cycles_q <= 11'(BUDGET)
+  );
+
+  a_abort_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) block_open_q && block_abort_q |-> !tree_enc_wr_en);
+
+  a_abort_passes :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) tree_enc_valid |-> tree_enc_desc.abort == block_abort_q
+  );
+
+  a_set_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_enc_valid |-> tree_enc_desc.set == expect_set_q);
+
+  a_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_tree_ready |-> !block_open_q);
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
