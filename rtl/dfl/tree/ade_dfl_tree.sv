@@ -378,8 +378,12 @@ module ade_dfl_tree
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_desc) desc_q <= blk_tree_desc;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_q <= '0;
+    end else if (take_desc) begin
+      desc_q <= blk_tree_desc;
+    end
   end
 
   assign blk_tree_ready     = (state_q == S_IDLE);
@@ -580,14 +584,26 @@ module ade_dfl_tree
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk1_dist_q    <= 1'b0;
+      walk1_sym_q     <= '0;
+      walk_mid_dist_q <= 1'b0;
+      walk_mid_sym_q  <= '0;
+      walk2_dist_q    <= 1'b0;
+      walk2_sym_q     <= '0;
+    end else begin
+      walk1_dist_q    <= dist_walk;
+      walk1_sym_q     <= dist_walk ? SYM_W'(dist_index) : index_q;
+      walk_mid_dist_q <= walk1_dist_q;
+      walk_mid_sym_q  <= walk1_sym_q;
+      walk2_dist_q    <= walk_mid_dist_q;
+      walk2_sym_q     <= walk_mid_sym_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    walk1_dist_q     <= dist_walk;
-    walk1_sym_q      <= dist_walk ? SYM_W'(dist_index) : index_q;
-    walk_mid_dist_q  <= walk1_dist_q;
-    walk_mid_sym_q   <= walk1_sym_q;
     walk_mid_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
-    walk2_dist_q     <= walk_mid_dist_q;
-    walk2_sym_q      <= walk_mid_sym_q;
     walk2_count_q    <= walk_mid_count_q;
     walk_prod_q      <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
     if (build_start) begin
@@ -600,11 +616,14 @@ module ade_dfl_tree
   assign walk_len  = walk2_dist_q ? dist_len : lit_len;
   assign walk_code = walk2_dist_q ? dist_code : lit_code;
 
-  always_ff @(posedge clk) begin
-    if (lit_done) begin
-      hlit_q <= (lit_top < SYM_W'(256)) ? 10'd257 : 10'(lit_top) + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hlit_q  <= 10'd257;
+      hdist_q <= 6'd1;
+    end else begin
+      if (lit_done) hlit_q <= (lit_top < SYM_W'(256)) ? 10'd257 : 10'(lit_top) + 1'b1;
+      if (dist_done) hdist_q <= 6'(dist_top) + 1'b1;
     end
-    if (dist_done) hdist_q <= 6'(dist_top) + 1'b1;
   end
 
   assign rle_len_valid = walk2_valid_q &&
@@ -644,10 +663,19 @@ module ade_dfl_tree
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cwalk1_sym_q    <= '0;
+      cwalk_mid_sym_q <= '0;
+      cwalk2_sym_q    <= '0;
+    end else begin
+      cwalk1_sym_q    <= CSYM_W'(index_q);
+      cwalk_mid_sym_q <= cwalk1_sym_q;
+      cwalk2_sym_q    <= cwalk_mid_sym_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    cwalk1_sym_q <= CSYM_W'(index_q);
-    cwalk_mid_sym_q <= cwalk1_sym_q;
-    cwalk2_sym_q    <= cwalk_mid_sym_q;
     if (clen_start) begin
       rle_bits_q <= '0;
     end else if (cwalk2_valid_q) begin
@@ -692,9 +720,16 @@ module ade_dfl_tree
 
   // Stored: 3 + pad to a byte + 32 + 8B. Fixed and dynamic add the extra
   // bits once. The run-length extras are 2, 3 and 7 bits per symbol.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hclen_q <= 5'd4;
+    end else if (state_q == S_SUM) begin
+      hclen_q <= hclen;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == S_SUM) begin
-      hclen_q <= hclen;
       dyn_head_q <= SIZE_W'(17) + SIZE_W'(3) * SIZE_W'(hclen) + rle_bits_q +
           SIZE_W'(2) * SIZE_W'(clen_count[16]) + SIZE_W'(3) * SIZE_W'(clen_count[17]) +
           SIZE_W'(7) * SIZE_W'(clen_count[18]);
@@ -711,8 +746,12 @@ module ade_dfl_tree
   assign pick_stored = (stored_bits_q <= fixed_bits_q) && (stored_bits_q <= dyn_bits);
   assign pick_fixed  = (fixed_bits_q <= dyn_bits);
 
-  always_ff @(posedge clk) begin
-    if (state_q == S_CHOOSE) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btype_q      <= BTYPE_STORED;
+      chosen_low_q <= '0;
+      hdr_count_q  <= '0;
+    end else if (state_q == S_CHOOSE) begin
       if (pick_stored) begin
         btype_q      <= BTYPE_STORED;
         chosen_low_q <= 3'(stored_bits_q);
@@ -753,8 +792,15 @@ module ade_dfl_tree
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr1_kind_q <= HDR_FIRST;
+    end else begin
+      hdr1_kind_q <= hdr_kind;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    hdr1_kind_q <= hdr_kind;
     hdr1_addr_q <= index_q;
     hdr1_clen_q <= clen_len_q[clen_order(hdr_order_index)];
   end

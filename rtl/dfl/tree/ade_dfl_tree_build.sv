@@ -385,8 +385,16 @@ module ade_dfl_tree_build #(
   // Depth pass, fix and code steps
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
+      depth_q       <= '0;
+      level_nodes_q <= '0;
+      level_left_q  <= '0;
+      child_sum_q   <= '0;
+      code_run_q    <= '0;
+      cum_run_q     <= '0;
+    end else if (start) begin
       for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
       depth_q       <= '0;
       level_nodes_q <= SYM_W'(1);
@@ -394,43 +402,48 @@ module ade_dfl_tree_build #(
       child_sum_q   <= '0;
       code_run_q    <= '0;
       cum_run_q     <= '0;
-    end
+    end else begin
+      if (phase_q == PH_FEW) bl_count_q[1] <= NUM_W'(2);
 
-    if (phase_q == PH_FEW) bl_count_q[1] <= NUM_W'(2);
-
-    if (phase_q == PH_DEPTH) begin
-      if (level_left == '0) begin
-        bl_count_q[level_index] <= bl_count_q[level_index] + level_leaves;
-        depth_q                 <= depth_q + 1'b1;
-        level_nodes_q           <= child_sum;
-        level_left_q            <= child_sum;
-        child_sum_q             <= '0;
-      end else begin
-        level_left_q <= level_left;
-        child_sum_q  <= child_sum;
-      end
-    end
-
-    // One leaf of the deepest length below the limit moves down a level,
-    // making room for two leaves there, and one leaf leaves the limit.
-    if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
-      for (int k = 1; k <= LIMIT; k++) begin
-        if (LEN_W'(k) == fix_index) begin
-          bl_count_q[k] <= bl_count_q[k] - 1'b1;
-        end else if (LEN_W'(k) == fix_index + 1'b1 && k == LIMIT) begin
-          bl_count_q[k] <= bl_count_q[k] + 1'b1;
-        end else if (LEN_W'(k) == fix_index + 1'b1) begin
-          bl_count_q[k] <= bl_count_q[k] + NUM_W'(2);
-        end else if (k == LIMIT) begin
-          bl_count_q[k] <= bl_count_q[k] - 1'b1;
+      if (phase_q == PH_DEPTH) begin
+        if (level_left == '0) begin
+          bl_count_q[level_index] <= bl_count_q[level_index] + level_leaves;
+          depth_q                 <= depth_q + 1'b1;
+          level_nodes_q           <= child_sum;
+          level_left_q            <= child_sum;
+          child_sum_q             <= '0;
+        end else begin
+          level_left_q <= level_left;
+          child_sum_q  <= child_sum;
         end
       end
-    end
 
+      // One leaf of the deepest length below the limit moves down a level,
+      // making room for two leaves there, and one leaf leaves the limit.
+      if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
+        for (int k = 1; k <= LIMIT; k++) begin
+          if (LEN_W'(k) == fix_index) begin
+            bl_count_q[k] <= bl_count_q[k] - 1'b1;
+          end else if (LEN_W'(k) == fix_index + 1'b1 && k == LIMIT) begin
+            bl_count_q[k] <= bl_count_q[k] + 1'b1;
+          end else if (LEN_W'(k) == fix_index + 1'b1) begin
+            bl_count_q[k] <= bl_count_q[k] + NUM_W'(2);
+          end else if (k == LIMIT) begin
+            bl_count_q[k] <= bl_count_q[k] - 1'b1;
+          end
+        end
+      end
+
+      if (phase_q == PH_CODES) begin
+        code_run_q <= code_run;
+        cum_run_q  <= cum_run;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (phase_q == PH_CODES) begin
-      code_run_q               <= code_run;
       next_code_q[code_step_q] <= code_run[LIMIT-1:0];
-      cum_run_q                <= cum_run;
       cum_q[cum_index]         <= cum_run;
     end
 

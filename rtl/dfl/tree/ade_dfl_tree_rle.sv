@@ -123,16 +123,15 @@ module ade_dfl_tree_rle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_valid_q <= 1'b0;
+      run_value_q <= '0;
+      run_count_q <= '0;
     end else if (start) begin
       run_valid_q <= 1'b0;
     end else begin
       run_valid_q <= run_valid;
+      run_value_q <= run_value;
+      run_count_q <= run_count;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    run_value_q <= run_value;
-    run_count_q <= run_count;
   end
 
   // ==========================================================================
