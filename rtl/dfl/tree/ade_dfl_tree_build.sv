@@ -98,6 +98,10 @@ module ade_dfl_tree_build #(
   logic   [  NUM_W-1:0] bl_count_q     [LIMIT+1];
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
+  logic                 fix_batch;
+  logic   [  NUM_W-1:0] fix_half;
+  logic   [  NUM_W-1:0] fix_steps;
+  logic   [  NUM_W-1:0] fix_drop;
   logic                 fix_found;
 
   // Canonical codes and rank bounds
@@ -206,6 +210,17 @@ module ade_dfl_tree_build #(
     end
   end
 
+  // Steps at LIMIT-1: one per pair of overflowing leaves, at most the
+  // leaves there
+  always_comb begin
+    fix_batch = (fix_index == LEN_W'(LIMIT - 1));
+    fix_half  = (overflow_q + 1'b1) >> 1;
+    if (!fix_batch) fix_steps = NUM_W'(1);
+    else if (bl_count_q[LIMIT-1] < fix_half) fix_steps = bl_count_q[LIMIT-1];
+    else fix_steps = fix_half;
+    fix_drop = {fix_steps[NUM_W-2:0], 1'b0};
+  end
+
   always_comb begin
     code_run  = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
     cum_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
@@ -281,7 +296,7 @@ module ade_dfl_tree_build #(
             code_step_q <= LEN_W'(1);
             phase_q     <= PH_CODES;
           end else begin
-            overflow_q <= (overflow_q > NUM_W'(2)) ? overflow_q - NUM_W'(2) : '0;
+            overflow_q <= (overflow_q > fix_drop) ? overflow_q - fix_drop : '0;
           end
         end
 
@@ -420,7 +435,12 @@ module ade_dfl_tree_build #(
 
       // One leaf of the deepest length below the limit moves down a level,
       // making room for two leaves there, and one leaf leaves the limit.
-      if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
+      // While that length is LIMIT-1, the steps repeat with the same index,
+      // so they are taken together.
+      if (phase_q == PH_FIX && overflow_q != '0 && fix_found && fix_batch) begin
+        bl_count_q[LIMIT-1] <= bl_count_q[LIMIT-1] - fix_steps;
+        bl_count_q[LIMIT]   <= bl_count_q[LIMIT] + fix_steps;
+      end else if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
         for (int k = 1; k <= LIMIT; k++) begin
           if (LEN_W'(k) == fix_index) begin
             bl_count_q[k] <= bl_count_q[k] - 1'b1;
