@@ -32,10 +32,51 @@ module ade_dfl_dec_in
 );
 
   // ==========================================================================
-  // Job state
+  // Input register
   // ==========================================================================
 
-  logic             active_q;
+  // Every beat is registered before it is classed, so no path runs from the
+  // stream ports to the framing counters.
+  logic        active_q;
+  logic        raw_valid_q;
+  logic [63:0] raw_data_q;
+  logic [ 7:0] raw_keep_q;
+  logic        raw_last_q;
+  logic        raw_take;
+  logic        raw_pop;
+
+  assign inflate_in_tready = active_q && (!raw_valid_q || raw_pop);
+  assign raw_take = inflate_in_tvalid && inflate_in_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q    <= 1'b0;
+      raw_valid_q <= 1'b0;
+      raw_keep_q  <= '0;
+      raw_last_q  <= 1'b0;
+    end else if (job_start) begin
+      active_q    <= 1'b1;
+      raw_valid_q <= 1'b0;
+    end else begin
+      if (raw_take) begin
+        raw_valid_q <= 1'b1;
+        raw_keep_q  <= inflate_in_tkeep;
+        raw_last_q  <= inflate_in_tlast;
+        if (inflate_in_tlast) active_q <= 1'b0;
+      end else if (raw_pop) begin
+        raw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (raw_take) raw_data_q <= inflate_in_tdata;
+  end
+
+  // ==========================================================================
+  // Beat classes
+  // ==========================================================================
+
   logic             usable_done_q;
   logic             fault_q;
   logic [LEN_W-1:0] left_q;
@@ -44,12 +85,8 @@ module ade_dfl_dec_in
   logic [     63:0] beat_data_q;
   logic [      6:0] beat_bits_q;
 
-  // ==========================================================================
-  // Beat classes
-  // ==========================================================================
-
-  logic             take;
   logic [      3:0] keep_count;
+  logic [     63:0] keep_mask;
   logic             keep_contig;
   logic             keep_full;
   logic             left_small;
@@ -59,20 +96,18 @@ module ade_dfl_dec_in
   logic             beat_used;
   logic             beat_last;
   logic [  LEN_W:0] bytes_sum;
-  logic [     63:0] keep_mask;
 
   always_comb begin
     keep_count = '0;
-    for (int i = 0; i < 8; i++) keep_count = keep_count + 4'(inflate_in_tkeep[i]);
-    for (int i = 0; i < 8; i++) keep_mask[8*i+:8] = {8{inflate_in_tkeep[i]}};
+    for (int i = 0; i < 8; i++) keep_count = keep_count + 4'(raw_keep_q[i]);
+    for (int i = 0; i < 8; i++) keep_mask[8*i+:8] = {8{raw_keep_q[i]}};
   end
 
-  assign keep_contig = (inflate_in_tkeep != 8'h00) &&
-                       ((inflate_in_tkeep & (inflate_in_tkeep + 8'h01)) == 8'h00);
-  assign keep_full = (inflate_in_tkeep == 8'hff);
-  assign left_small = (left_q <= LEN_W'(8));
-  assign keep_above = left_small && (LEN_W'(keep_count) > left_q);
-  assign keep_equal = left_small && (LEN_W'(keep_count) == left_q);
+  assign keep_contig = (raw_keep_q != 8'h00) && ((raw_keep_q & (raw_keep_q + 8'h01)) == 8'h00);
+  assign keep_full   = (raw_keep_q == 8'hff);
+  assign left_small  = (left_q <= LEN_W'(8));
+  assign keep_above  = left_small && (LEN_W'(keep_count) > left_q);
+  assign keep_equal  = left_small && (LEN_W'(keep_count) == left_q);
 
   // A beat is classed only while bytes are still expected; after the job's
   // last usable beat every beat up to tlast is dropped.
@@ -82,9 +117,9 @@ module ade_dfl_dec_in
     if (!keep_contig || keep_above) begin
       beat_fault = 1'b1;
     end else if (keep_equal) begin
-      beat_fault = !inflate_in_tlast;
+      beat_fault = !raw_last_q;
       beat_used  = 1'b1;
-    end else if (inflate_in_tlast) begin
+    end else if (raw_last_q) begin
       beat_fault = 1'b1;
       beat_used  = 1'b1;
     end else if (!keep_full) begin
@@ -94,16 +129,15 @@ module ade_dfl_dec_in
     end
   end
 
-  assign beat_last = beat_fault || keep_equal;
+  assign beat_last = beat_fault || keep_equal || raw_last_q;
 
-  // The byte register takes a beat when it is empty or joins the window now
-  assign inflate_in_tready = active_q && (usable_done_q || !beat_valid_q || beat_absorb);
-  assign take = inflate_in_tvalid && inflate_in_tready;
+  // A beat leaves the input register when it is dropped, or when the byte
+  // register is empty or joins the window in this cycle.
+  assign raw_pop   = raw_valid_q && (usable_done_q || !beat_valid_q || beat_absorb);
   assign bytes_sum = {1'b0, bytes_q} + (LEN_W + 1)'(keep_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q      <= 1'b0;
       usable_done_q <= 1'b1;
       fault_q       <= 1'b0;
       left_q        <= '0;
@@ -111,7 +145,6 @@ module ade_dfl_dec_in
       beat_valid_q  <= 1'b0;
       beat_bits_q   <= '0;
     end else if (job_start) begin
-      active_q      <= 1'b1;
       usable_done_q <= (job_in_len == '0);
       fault_q       <= 1'b0;
       left_q        <= job_in_len;
@@ -124,13 +157,12 @@ module ade_dfl_dec_in
         usable_done_q <= 1'b1;
         beat_valid_q  <= 1'b0;
       end
-      if (take) begin
+      if (raw_pop) begin
         bytes_q <= bytes_sum[LEN_W] ? '1 : bytes_sum[LEN_W-1:0];
-        if (inflate_in_tlast) active_q <= 1'b0;
         if (!usable_done_q && !job_drop) begin
           left_q <= left_q - LEN_W'(keep_count);
           if (beat_fault) fault_q <= 1'b1;
-          if (beat_last || inflate_in_tlast) usable_done_q <= 1'b1;
+          if (beat_last) usable_done_q <= 1'b1;
           if (beat_used) begin
             beat_valid_q <= 1'b1;
             beat_bits_q  <= {keep_count, 3'b000};
@@ -141,14 +173,14 @@ module ade_dfl_dec_in
   end
 
   always_ff @(posedge clk) begin
-    if (take && beat_used) beat_data_q <= inflate_in_tdata & keep_mask;
+    if (raw_pop && !usable_done_q) beat_data_q <= raw_data_q & keep_mask;
   end
 
   assign beat_valid = beat_valid_q;
   assign beat_data  = beat_data_q;
   assign beat_bits  = beat_bits_q;
   assign usable_end = usable_done_q && !beat_valid_q;
-  assign pkt_done   = !active_q;
+  assign pkt_done   = !active_q && !raw_valid_q;
   assign fault      = fault_q;
   assign in_bytes   = bytes_q;
 
