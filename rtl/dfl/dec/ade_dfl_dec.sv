@@ -551,7 +551,32 @@ module ade_dfl_dec
   logic    stopping;
 
   assign short_status = fault ? ST_FRAMING : ST_TRUNCATED;
-  assign stopping = copy_dec_stop && (state_q >= C_HDR) && (state_q <= C_TAIL);
+
+  // The stop belongs to an earlier job while that job's END token is still
+  // queued, and it may stay high in the cycle after the copy engine takes it.
+  // It is honoured only once neither holds.
+  logic [TOK_CNT_W-1:0] ends_queued_q;
+  logic                 end_push;
+  logic                 end_pop;
+  logic                 end_popped_q;
+
+  assign end_push = tok_valid_q && (tok_q.kind == TOK_END);
+  assign end_pop  = dec_copy_valid && dec_copy_ready && (dec_copy_token.kind == TOK_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_queued_q <= '0;
+      end_popped_q  <= 1'b0;
+    end else begin
+      end_popped_q <= end_pop;
+      if (end_push != end_pop) begin
+        ends_queued_q <= end_push ? ends_queued_q + TOK_CNT_W'(1) : ends_queued_q - TOK_CNT_W'(1);
+      end
+    end
+  end
+
+  assign stopping = copy_dec_stop && (ends_queued_q == '0) && !end_popped_q &&
+                    (state_q >= C_HDR) && (state_q <= C_TAIL);
 
   always_comb begin
     state_d         = state_q;
