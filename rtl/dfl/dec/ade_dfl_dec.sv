@@ -552,6 +552,11 @@ module ade_dfl_dec
 
   assign short_status = fault ? ST_FRAMING : ST_TRUNCATED;
 
+  // A stop can cut a table fill short, and the fill must end before the next
+  // job loads the builders.
+  logic drain_done;
+  assign drain_done = pkt_done && !ll_fill_busy && !d_fill_busy;
+
   // The stop belongs to an earlier job while that job's END token is still
   // queued, and it may stay high in the cycle after the copy engine takes it.
   // It is honoured only once neither holds.
@@ -811,7 +816,7 @@ module ade_dfl_dec
       end
 
       C_DRAIN: begin
-        if (pkt_done) begin
+        if (drain_done) begin
           win_clear = 1'b1;
           state_d   = C_IDLE;
         end
@@ -874,7 +879,7 @@ module ade_dfl_dec
   // Done
   // ==========================================================================
 
-  assign dec_ctl_done     = (state_q == C_DRAIN) && pkt_done;
+  assign dec_ctl_done     = (state_q == C_DRAIN) && drain_done;
   assign dec_ctl_in_bytes = in_bytes;
 
 endmodule

@@ -36,11 +36,18 @@ module ade_dfl_dec_chk
   // ==========================================================================
 
   logic job_open_q;
+  logic tok_open_q;
+  logic tok_take;
+
+  assign tok_take = dec_copy_valid && dec_copy_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_open_q <= 1'b0;
+      tok_open_q <= 1'b0;
     end else begin
+      if (tok_take && (dec_copy_token.kind == TOK_START)) tok_open_q <= 1'b1;
+      if (tok_take && (dec_copy_token.kind == TOK_END)) tok_open_q <= 1'b0;
       if (ctl_dec_job_valid && ctl_dec_job_ready) job_open_q <= 1'b1;
       if (dec_ctl_done) job_open_q <= 1'b0;
     end
@@ -55,6 +62,31 @@ module ade_dfl_dec_chk
     dec_copy_valid && !dec_copy_ready |=> dec_copy_valid && $stable(
       dec_copy_token
   ));
+
+  // Every job's tokens open with START and close with END
+  a_tok_start_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_take && !tok_open_q |-> dec_copy_token.kind == TOK_START);
+
+  a_tok_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_take && tok_open_q |-> dec_copy_token.kind != TOK_START);
+
+  a_lit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_take && (dec_copy_token.kind == TOK_LIT) |->
+      (dec_copy_token.count >= 4'd1) && (dec_copy_token.count <= 4'd8));
+
+  a_match_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_take && (dec_copy_token.kind == TOK_MATCH) |->
+      (dec_copy_token.data[8:0] >= 9'd3) && (dec_copy_token.data[8:0] <= 9'd258) &&
+      (dec_copy_token.data[31:16] >= 16'd1) && (dec_copy_token.data[31:16] <= 16'd32768));
+
+  a_end_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tok_take && (dec_copy_token.kind == TOK_END) |->
+      (dec_copy_token.data[3:0] != ST_DISTANCE) && (dec_copy_token.data[3:0] != ST_OVERRUN));
 
   a_tok_room :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid_q |-> fifo_ready);
