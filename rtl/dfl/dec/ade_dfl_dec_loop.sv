@@ -91,9 +91,10 @@ module ade_dfl_dec_loop
   // The outside consumption is never used while the loop runs, so it is
   // shifted first and the late table total only steers the last five stages.
   assign shifted_ext = merged >> ext_bits;
-  assign win_d = shifted_ext >> loop_bits;
+  assign win_d = go ? (shifted_ext >> loop_bits) : shifted_ext;
+
   // A truncated symbol leaves the count alone, so it never wraps
-  assign cnt_d = merged_count - CNT_W8'(ext_bits) - ((go && trunc) ? '0 : CNT_W8'(loop_bits));
+  assign cnt_d = merged_count - CNT_W8'(ext_bits) - ((go && !trunc) ? CNT_W8'(loop_bits) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,7 +233,7 @@ module ade_dfl_dec_loop
   assign go = (state_q != S_IDLE) && !loop_halt && loop_credit &&
               ((cnt_q >= CNT_W8'(LOOP_BITS_MIN)) || in_end);
   assign trunc = in_end && (cnt_q < CNT_W8'(entry.total));
-  assign loop_bits = go ? entry.total : 5'd0;
+  assign loop_bits = entry.total;
   assign loop_busy = (state_q != S_IDLE);
 
   always_comb begin
