@@ -29,10 +29,10 @@ INCLUDES    := -I$(DFL_DIR)/model -I$(DFL_DIR)/tb -I$(DV_DIR)/tests/cases
 CXXFLAGS_TB := -O2 -std=c++17 $(INCLUDES) $(BUILD_DEFS)
 LIBS        := -lz
 
-# Model sources and the model check rule
--include $(DFL_DIR)/model/model.mk
-DFL_MODEL_SRCS ?= $(wildcard $(DFL_DIR)/model/*.cpp) $(wildcard $(DV_DIR)/tests/cases/dfl_*.cpp)
-MODEL_BIN      ?= $(BUILD_DIR)/model_check
+# Model sources and the model and model_check targets
+.DEFAULT_GOAL := all
+include $(DFL_DIR)/model/model.mk
+MODEL_BIN   := $(DFL_MODEL_BIN)
 
 TB_SRCS     := $(DFL_DIR)/tb/tb_main.cpp \
                $(DFL_DIR)/tb/tb_env.cpp \
@@ -41,8 +41,7 @@ TB_SRCS     := $(DFL_DIR)/tb/tb_main.cpp \
                $(DFL_DIR)/tb/tb_tests_ctl.cpp \
                $(DFL_DIR)/tb/tb_tests_reset.cpp \
                $(DFL_DIR)/tb/tb_tests_perf.cpp \
-               $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp) \
-               $(DV_DIR)/tests/cases/corpus.cpp
+               $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp)
 
 TB_BIN      := $(BUILD_DIR)/obj/Vade_dfl_top
 
@@ -67,7 +66,7 @@ RUN_TESTS   := python3 $(DV_DIR)/run_tests.py \
 # Targets
 # ============================================================================
 
-.PHONY: all tb model test test-min clean
+.PHONY: all tb test test-min clean
 
 all: tb model
 

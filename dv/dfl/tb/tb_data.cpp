@@ -6,7 +6,7 @@
 
 #include <algorithm>
 
-#include "corpus.h"
+#include "dfl_corpus.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -17,7 +17,7 @@ std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t length) {
   return bytes;
 }
 
-std::vector<uint8_t> text_bytes(uint64_t seed, size_t length) { return ade::corpus_text(seed, length); }
+std::vector<uint8_t> text_bytes(uint64_t seed, size_t length) { return dfl::corpus_text(seed, length); }
 
 std::vector<uint8_t> planted_bytes(std::mt19937_64& rng, size_t length, int repeats) {
   std::vector<uint8_t> bytes = random_bytes(rng, length);

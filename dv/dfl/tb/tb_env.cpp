@@ -266,9 +266,14 @@ int Env::decompress(const std::vector<uint8_t>& stream, uint32_t out_max, int ta
   return submit(job, dfl::make_packet(stream));
 }
 
+// Completion polls do not count, because they run all the time
 bool Env::idle() const {
+  if (axi_busy_ && !axi_current_.poll) return false;
+  for (const AxiOp& op : axi_ops_) {
+    if (!op.poll) return false;
+  }
   return pending_.empty() && in_[0].ids.empty() && in_[1].ids.empty() && out_[0].ids.empty() &&
-         out_[1].ids.empty() && cpl_wait_[0].empty() && cpl_wait_[1].empty() && axi_idle();
+         out_[1].ids.empty() && cpl_wait_[0].empty() && cpl_wait_[1].empty();
 }
 
 size_t Env::outstanding(int op) const {

@@ -38,6 +38,15 @@ std::vector<uint8_t> mixed_bytes(Env& env, size_t length, int index) {
   }
 }
 
+// Matches at a distance in a compressed stream, by the model's decoder
+int count_matches(Env& env, const std::vector<uint8_t>& stream, int distance) {
+  const dfl::DecodeTrace trace =
+      dfl::decode_events(env.params(), static_cast<uint32_t>(stream.size()), dfl::make_packet(stream));
+  int count = 0;
+  for (const dfl::DecodeEvent& event : trace.events) count += event.is_match && event.distance == distance ? 1 : 0;
+  return count;
+}
+
 void set_backpressure(Env& env, double in_valid, double out_ready) {
   env.in_valid_probability[kCompress] = in_valid;
   env.in_valid_probability[kDecompress] = in_valid;
@@ -206,6 +215,7 @@ TB_TEST(dfl_df01_after_reset) {
 // backward extension across the block start.
 TB_TEST(dfl_df02_block_edges) {
   const size_t block = block_bytes(env);
+  int planted_matches = 0;
   env.in_valid_probability[kCompress] = 0.95;
   for (int first_window = 0; first_window < 2; ++first_window) {
     for (int lane = 0; lane < 8; ++lane) {
@@ -214,10 +224,13 @@ TB_TEST(dfl_df02_block_edges) {
       const size_t source = target - 1000;
       std::copy_n(bytes.begin() + source - 8, 8, bytes.begin() + target - 8);
       std::copy_n(bytes.begin() + source, 16, bytes.begin() + target);
-      env.compress(bytes);
+      const int id = env.compress(bytes);
+      planted_matches += count_matches(env, env.job(id).expect.out, 1000);
     }
     env.run_until_idle();
   }
+  std::printf("planted matches at distance 1,000 in the model's streams: %d of 16 jobs\n", planted_matches);
+  if (planted_matches < 13) env.fail("only %d planted matches are taken by the model", planted_matches);
 
   // Text across a boundary: matches are plentiful on both sides
   for (int shift = 0; shift < 8; ++shift) {
@@ -238,8 +251,8 @@ TB_TEST(dfl_df03_stored_matches) {
     const size_t length = block * (1 + job % 3) + 100 * job;
     std::vector<uint8_t> bytes = random_bytes(env.rng(), length);
     // A few real matches per block, too few to pay for Huffman coding
-    for (size_t at = 600; at + 64 < length; at += 700 + env.random() % 600) {
-      const size_t span = 8 + env.random() % 40;
+    for (size_t at = 600; at + 64 < length; at += block / 2 + env.random() % 1000) {
+      const size_t span = 4 + env.random() % 8;
       const size_t distance = 32 + env.random() % 500;
       std::copy_n(bytes.begin() + at - distance, span, bytes.begin() + at);
     }
@@ -264,10 +277,12 @@ TB_TEST(dfl_df03_stored_matches) {
 TB_TEST(dfl_df06_hash_alias) {
   const int hash_log = env.params().hash_log;
   env.in_valid_probability[kCompress] = 0.95;
+  int aliased_found = 0;
   for (int job = 0; job < 3; ++job) {
     const size_t length = 150000 + 1000 * job;
     std::vector<uint8_t> bytes(length, 0);
     std::vector<size_t> used;
+    std::vector<std::pair<size_t, size_t>> aliased;  // position and distance of each real case
     for (int plant = 0; plant < 6; ++plant) {
       const bool real = plant % 2 == 1;
       const size_t base = 64 + 128 * plant + 64 * job;
@@ -300,13 +315,32 @@ TB_TEST(dfl_df06_hash_alias) {
             const uint32_t lower = hash_of(bytes, copy_at - 1, hash_log);
             if ((lower & 7) == (entry & 7) && lower != entry) break;
           }
+          aliased.emplace_back(new_at, delta);
         }
         break;
       }
     }
-    env.compress(bytes);
+    const int id = env.compress(bytes);
+
+    // The model's stream must take the aliased candidates, or the case is not met
+    const std::vector<uint8_t>& stream = env.job(id).expect.out;
+    const dfl::DecodeTrace trace = dfl::decode_events(env.params(), static_cast<uint32_t>(stream.size()),
+                                                      dfl::make_packet(stream));
+    size_t position = 0;
+    for (const dfl::DecodeEvent& event : trace.events) {
+      if (event.is_match) {
+        for (const auto& plant : aliased) {
+          if (plant.first == position && plant.second == event.distance) ++aliased_found;
+        }
+        position += event.length;
+      } else {
+        ++position;
+      }
+    }
   }
   env.run_until_idle();
+  std::printf("aliased entries taken as real matches by the model: %d\n", aliased_found);
+  if (aliased_found == 0) env.fail("no aliased entry gives a real match in the model's streams");
 
   // Random data with spans copied from just over 2^16 bytes back
   std::vector<uint8_t> bytes = random_bytes(env.rng(), 200000);

@@ -11,7 +11,7 @@ namespace tb {
 namespace {
 
 constexpr size_t kPerfBytes = 1 << 20;
-constexpr uint64_t kTextSeed = 2026;
+constexpr uint64_t kTextSeed = 1;
 constexpr double kCompressTarget = 4.0;  // input bytes per cycle
 constexpr double kRatioTarget = 1.15;    // against zlib level 1
 
