@@ -132,11 +132,17 @@ bool Env::chance(double probability) {
 }
 
 void Env::check_quiet_ports(const char* when) {
-  if (top_->job_ready || top_->deflate_in_tready || top_->inflate_in_tready || top_->deflate_out_tvalid ||
-      top_->inflate_out_tvalid || top_->s_axil_awready || top_->s_axil_wready || top_->s_axil_arready ||
-      top_->s_axil_bvalid || top_->s_axil_rvalid) {
-    fail("a ready or valid output is high %s", when);
+  const std::pair<const char*, bool> outputs[] = {
+      {"job_ready", top_->job_ready != 0},           {"deflate_in_tready", top_->deflate_in_tready != 0},
+      {"inflate_in_tready", top_->inflate_in_tready != 0}, {"deflate_out_tvalid", top_->deflate_out_tvalid != 0},
+      {"inflate_out_tvalid", top_->inflate_out_tvalid != 0}, {"s_axil_awready", top_->s_axil_awready != 0},
+      {"s_axil_wready", top_->s_axil_wready != 0},   {"s_axil_arready", top_->s_axil_arready != 0},
+      {"s_axil_bvalid", top_->s_axil_bvalid != 0},   {"s_axil_rvalid", top_->s_axil_rvalid != 0}};
+  std::string high;
+  for (const auto& output : outputs) {
+    if (output.second) high += std::string(high.empty() ? "" : ", ") + output.first;
   }
+  if (!high.empty()) fail("%s high %s", high.c_str(), when);
 }
 
 void Env::reset(int cycles, bool wait, const std::function<void()>& before_release) {
@@ -332,7 +338,10 @@ void Env::step() {
   const uint32_t rdata = top_->s_axil_rdata;
 
   if (in_reset_) {
-    check_quiet_ports("while rst_n is low");
+    // Before the first clock edge the reset synchronizer may hold a random
+    // low output, which gives the simulator no falling edge to reset from
+    if (!power_up_) check_quiet_ports("while rst_n is low");
+    power_up_ = false;
   } else if (reset_quiet_ > 0) {
     check_quiet_ports("in the reset synchronizer cycles after rst_n rises");
     --reset_quiet_;

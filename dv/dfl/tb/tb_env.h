@@ -220,6 +220,7 @@ class Env {
   int reset_quiet_ = 0;
   bool trace_ = false;
   bool irq_written_ = false;
+  bool power_up_ = true;
 
   std::map<int, JobRecord> jobs_;
   int next_id_ = 0;

@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vade_dfl_top.h"
 #include "tb_tests.h"
@@ -386,9 +387,11 @@ namespace tb {
 // Read and write of one register in one cycle
 // ============================================================================
 
-// Address, data and read address are offered together on CTRL. A read taken
-// no later than the cycle in which the write's last channel is taken returns
-// the old value, a later one the new value.
+// Address, data and read address are offered together on CTRL, with the
+// read offer delayed by up to three cycles. A write takes effect in the cycle
+// after its last channel is taken, and a read taken in that cycle or earlier
+// meets the write and returns the old value. A later read returns the new
+// value.
 TB_TEST(dfl_regs_same_cycle) {
   env.poll_completions = false;
   env.run_until([&env] { return env.axi_idle(); }, 1000);
@@ -420,6 +423,12 @@ TB_TEST(dfl_regs_same_cycle) {
         r_done = true;
         read_value = top->s_axil_rdata;
       }
+      if (std::getenv("ADE_TB_TRACE")) {
+        std::printf("trace @%llu: aw %d%d w %d%d ar %d%d b %d%d r %d%d %03x\n", static_cast<unsigned long long>(now - start),
+                    top->s_axil_awvalid, top->s_axil_awready, top->s_axil_wvalid, top->s_axil_wready,
+                    top->s_axil_arvalid, top->s_axil_arready, top->s_axil_bvalid, top->s_axil_bready,
+                    top->s_axil_rvalid, top->s_axil_rready, top->s_axil_rdata);
+      }
     };
     env.drive_hook = [&]() {
       top->s_axil_awvalid = !aw_done;
@@ -446,7 +455,7 @@ TB_TEST(dfl_regs_same_cycle) {
       env.fail("trial %d: the write or the read was not served", trial);
       break;
     }
-    const uint32_t expect = read_cycle <= write_cycle ? value : next;
+    const uint32_t expect = read_cycle <= write_cycle + 1 ? value : next;
     std::printf("trial %d: write taken in cycle %llu, read in cycle %llu, read 0x%03x\n", trial,
                 static_cast<unsigned long long>(write_cycle - start), static_cast<unsigned long long>(read_cycle - start),
                 read_value);
