@@ -1,0 +1,353 @@
+// ============================================================================
+// tb_tests_dec.cpp : DEFLATE decompress direction tests
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "dfl_streams.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+namespace ds = dfl_streams;
+using ds::Bytes;
+
+constexpr uint32_t kOutMaxAll = (1u << 24) - 1;
+constexpr size_t kPerfBytes = 1 << 20;
+constexpr uint64_t kTextSeed = 2026;
+constexpr double kTextTarget = 2.0;    // output bytes per cycle, zlib level 6 text
+constexpr double kStoredTarget = 6.0;  // output bytes per cycle, stored blocks
+
+uint32_t inf_window(Env& env) { return 1u << env.params().inf_window_log; }
+
+// A stream as one job with its own packet
+int submit_packet(Env& env, const ds::Packet& packet, uint32_t out_max) {
+  Job job;
+  job.op = kDecompress;
+  job.in_len = packet.job_in_len;
+  job.out_max = out_max;
+  return env.submit(job, packet.beats);
+}
+
+// A zlib stream must come back as the bytes it was made from
+struct Known {
+  int id;
+  Bytes data;
+  std::string name;
+};
+
+void check_known(Env& env, const std::vector<Known>& known) {
+  for (const Known& item : known) {
+    const JobRecord& record = env.job(item.id);
+    if (record.cpl.status != dfl::ST_OK || record.out != item.data) {
+      env.fail("%s: status %s, %zu bytes out, expected OK and the %zu bytes zlib compressed",
+               item.name.c_str(), dfl::status_name(record.cpl.status), record.out.size(),
+               item.data.size());
+    }
+  }
+}
+
+// Status a stream was built to end with, against the completion
+struct Intended {
+  int id;
+  int status;
+  std::string name;
+};
+
+void check_intended(Env& env, const std::vector<Intended>& intended) {
+  for (const Intended& item : intended) {
+    const JobRecord& record = env.job(item.id);
+    if (record.cpl.status != item.status) {
+      env.fail("%s: status %s, the stream was built for %s", item.name.c_str(),
+               dfl::status_name(record.cpl.status), dfl::status_name(item.status));
+    }
+  }
+}
+
+void set_backpressure(Env& env, double in_valid, double out_ready) {
+  env.in_valid_probability[kDecompress] = in_valid;
+  env.out_ready_probability[kDecompress] = out_ready;
+}
+
+// Short streams of each block type
+std::vector<std::pair<std::string, Bytes>> short_streams(Env& env) {
+  return {
+      {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 12, 30, 5))},
+      {"dynamic", ds::dynamic_stream(ds::match_tokens(env.random(), 40, 10, 2))},
+      {"stored", ds::stored_stream(ds::random_bytes(env.random(), 20), 7)},
+      {"level6", ds::zlib_deflate(text_bytes(61, 400), 6, 0)},
+      {"level1", ds::zlib_deflate(text_bytes(62, 300), 1, 0)},
+      {"huffman", ds::zlib_deflate(text_bytes(63, 200), 6, 2)},
+  };
+}
+
+}  // namespace
+
+// ============================================================================
+// Streams of zlib
+// ============================================================================
+
+TB_TEST(dfl_dec_zlib) {
+  std::vector<Known> known;
+  const std::vector<std::pair<std::string, Bytes>> inputs = {
+      {"text", text_bytes(101, 20000)},
+      {"short_text", text_bytes(102, 700)},
+      {"random", random_bytes(env.rng(), 5000)},
+      {"runs", ds::runs_bytes(env.random(), 30000)},
+      {"zeros", Bytes(40000, 0)},
+      {"one", Bytes(1, 'q')},
+      {"empty", Bytes()},
+  };
+  for (const auto& input : inputs) {
+    for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
+      const Bytes stream = ds::zlib_deflate(input.second, setting.level, setting.strategy);
+      const int id = env.decompress(stream, kOutMaxAll);
+      known.push_back({id, input.second, input.first + "/" + setting.name});
+    }
+  }
+  env.run_until_idle();
+  check_known(env, known);
+}
+
+TB_TEST(dfl_dec_zlib_long) {
+  std::vector<Known> known;
+  const Bytes text = text_bytes(103, 200000);
+  for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
+    const int id = env.decompress(ds::zlib_deflate(text, setting.level, setting.strategy), kOutMaxAll);
+    known.push_back({id, text, std::string("text200k/") + setting.name});
+  }
+  env.run_until_idle();
+  check_known(env, known);
+}
+
+// ============================================================================
+// Every status code
+// ============================================================================
+
+TB_TEST(dfl_dec_status_codes) {
+  std::vector<Intended> intended;
+  for (const auto& list : {ds::header_cases(), ds::block_cases(), ds::symbol_cases()}) {
+    for (const ds::Case& item : list) {
+      intended.push_back({env.decompress(item.stream, kOutMaxAll), item.status, item.name});
+    }
+  }
+
+  // LENGTH, with a null packet and with data
+  Job job;
+  job.op = kDecompress;
+  job.in_len = 0;
+  job.out_max = kOutMaxAll;
+  intended.push_back({env.submit(job, dfl::make_packet({})), dfl::ST_LENGTH, "length_null"});
+  intended.push_back({env.submit(job, dfl::make_packet(text_bytes(104, 30))), dfl::ST_LENGTH,
+                      "length_data"});
+
+  // FRAMING, TRUNCATED, TRAILING and OVERRUN
+  const Bytes stream = ds::zlib_deflate(text_bytes(105, 500), 6, 0);
+  intended.push_back({submit_packet(env, ds::framed_packet(stream, ds::FRAME_KEEP_GAP, 2), kOutMaxAll),
+                      dfl::ST_FRAMING, "framing_keep_gap"});
+  intended.push_back({env.decompress(ds::truncate(stream, stream.size() / 2), kOutMaxAll),
+                      dfl::ST_TRUNCATED, "truncated_half"});
+  intended.push_back({env.decompress(ds::append(stream, {0, 0}), kOutMaxAll), dfl::ST_TRAILING,
+                      "trailing_two"});
+  intended.push_back({env.decompress(stream, 100), dfl::ST_OVERRUN, "overrun_100"});
+  env.run_until_idle();
+  check_intended(env, intended);
+
+  for (int code = dfl::ST_OK; code <= dfl::ST_TRAILING; ++code) {
+    if (env.err_counts[code] == 0) env.fail("no completion with status %s", dfl::status_name(code));
+  }
+}
+
+// ============================================================================
+// Hostile input
+// ============================================================================
+
+TB_TEST(dfl_dec_truncation) {
+  for (const auto& item : short_streams(env)) {
+    for (size_t size = 1; size < item.second.size(); ++size) {
+      env.decompress(ds::truncate(item.second, size), kOutMaxAll);
+    }
+  }
+  env.run_until_idle();
+}
+
+TB_TEST(dfl_dec_bit_flips) {
+  const std::vector<Bytes> streams = {
+      ds::zlib_deflate(text_bytes(106, 3000), 6, 0),
+      ds::zlib_deflate(text_bytes(107, 1500), 9, 0),
+      ds::zlib_deflate(text_bytes(108, 1000), 6, 4),
+      ds::dynamic_stream(ds::match_tokens(env.random(), 100, 40, 3)),
+      ds::stored_stream(random_bytes(env.rng(), 300), 100),
+  };
+  for (int round = 0; round < 80; ++round) {
+    for (const Bytes& stream : streams) {
+      Bytes flipped = ds::flip_bit(stream, env.random() % (stream.size() * 8));
+      if (round % 4 == 3) flipped = ds::flip_bit(flipped, env.random() % (stream.size() * 8));
+      const uint32_t out_max = round % 5 == 4 ? static_cast<uint32_t>(env.random() % 4000) : kOutMaxAll;
+      env.decompress(flipped, out_max);
+    }
+  }
+  env.run_until_idle();
+}
+
+TB_TEST(dfl_dec_framing) {
+  const std::vector<std::pair<std::string, Bytes>> streams = {
+      {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 30, 20, 7))},
+      {"stored", ds::stored_stream(random_bytes(env.rng(), 61))},
+      {"level6", ds::zlib_deflate(text_bytes(109, 900), 6, 0)},
+  };
+  for (const auto& item : streams) {
+    const size_t beats = (item.second.size() + 7) / 8;
+    for (int framing = 1; framing < ds::FRAME_CLASSES; ++framing) {
+      for (size_t at : {size_t{0}, size_t{1}, beats / 2, beats - 2, beats - 1}) {
+        submit_packet(env, ds::framed_packet(item.second, framing, at), kOutMaxAll);
+      }
+    }
+  }
+  env.run_until_idle();
+}
+
+TB_TEST(dfl_dec_empty_stored) {
+  std::vector<Known> known;
+  const Bytes tail = random_bytes(env.rng(), 3000);
+  known.push_back({env.decompress(ds::empty_stored_stream(5000, {}), kOutMaxAll), {}, "empty_5000"});
+  known.push_back({env.decompress(ds::empty_stored_stream(700, tail), kOutMaxAll), tail, "empty_700_tail"});
+  const Bytes small = random_bytes(env.rng(), 500);
+  known.push_back({env.decompress(ds::stored_stream(small, 1), kOutMaxAll), small, "stored_of_1"});
+  env.run_until_idle();
+  check_known(env, known);
+}
+
+// ============================================================================
+// Chosen matches
+// ============================================================================
+
+TB_TEST(dfl_dec_distances) {
+  std::vector<Known> known;
+  for (int distance = 1; distance <= 7; ++distance) {
+    for (int length : {3, 4, 5, 7, 8, 9, 15, 16, 17, 64, 200, 257, 258}) {
+      const auto tokens = ds::match_tokens(env.random(), distance, length, distance);
+      const Bytes data = ds::expand(tokens);
+      const std::string tag = "d" + std::to_string(distance) + "_l" + std::to_string(length);
+      known.push_back({env.decompress(ds::fixed_stream(tokens), kOutMaxAll), data, "fixed_" + tag});
+      known.push_back({env.decompress(ds::dynamic_stream(tokens), kOutMaxAll), data, "dynamic_" + tag});
+    }
+  }
+
+  // The window exactly, once from its first byte and once from further on
+  const uint32_t window = std::min<uint32_t>(inf_window(env), 32768);
+  Bytes expected;
+  Bytes stream = ds::window_stream(env.random(), window, window, 258, &expected);
+  known.push_back({env.decompress(stream, kOutMaxAll), expected, "window_exact"});
+  stream = ds::window_stream(env.random(), window + 1000, window, 3, &expected);
+  known.push_back({env.decompress(stream, kOutMaxAll), expected, "window_exact_later"});
+  env.run_until_idle();
+  check_known(env, known);
+
+  // One beyond the bytes sent, and one beyond the window where a distance
+  // code reaches it
+  std::vector<Intended> intended;
+  stream = ds::window_stream(env.random(), 1000, 1001, 5, nullptr);
+  intended.push_back({env.decompress(stream, kOutMaxAll), dfl::ST_DISTANCE, "beyond_sent"});
+  if (inf_window(env) < 32768) {
+    stream = ds::window_stream(env.random(), inf_window(env) + 100, inf_window(env) + 1, 5, nullptr);
+    intended.push_back({env.decompress(stream, kOutMaxAll), dfl::ST_DISTANCE, "beyond_window"});
+  }
+  env.run_until_idle();
+  check_intended(env, intended);
+}
+
+TB_TEST(dfl_dec_len258) {
+  std::vector<Known> known;
+  for (bool use_284 : {false, true}) {
+    for (int distance : {1, 3, 8, 300}) {
+      const auto tokens = ds::match_tokens(env.random(), std::max(distance, 10), 258, distance, use_284);
+      const Bytes data = ds::expand(tokens);
+      const std::string tag = std::string(use_284 ? "284" : "285") + "_d" + std::to_string(distance);
+      known.push_back({env.decompress(ds::fixed_stream(tokens), kOutMaxAll), data, "fixed_" + tag});
+      known.push_back({env.decompress(ds::dynamic_stream(tokens), kOutMaxAll), data, "dynamic_" + tag});
+    }
+  }
+  env.run_until_idle();
+  check_known(env, known);
+}
+
+// ============================================================================
+// Output limit
+// ============================================================================
+
+TB_TEST(dfl_dec_out_max) {
+  std::vector<Intended> intended;
+  const Bytes text = text_bytes(110, 5000);
+  const std::vector<std::pair<std::string, Bytes>> streams = {
+      {"level6", ds::zlib_deflate(text, 6, 0)},
+      {"stored", ds::stored_stream(text)},
+      {"fixed", ds::zlib_deflate(text, 6, 4)},
+  };
+  for (const auto& item : streams) {
+    intended.push_back({env.decompress(item.second, 5000), dfl::ST_OK, item.first + "_exact"});
+    intended.push_back({env.decompress(item.second, 4999), dfl::ST_OVERRUN, item.first + "_one_short"});
+    intended.push_back({env.decompress(item.second, 0), dfl::ST_OVERRUN, item.first + "_zero"});
+    for (int i = 0; i < 6; ++i) {
+      const uint32_t out_max = static_cast<uint32_t>(env.random() % 5000);
+      intended.push_back({env.decompress(item.second, out_max), dfl::ST_OVERRUN, item.first + "_random"});
+    }
+  }
+
+  // A match that crosses the limit, and one that ends on it
+  const auto tokens = ds::match_tokens(env.random(), 4, 200, 3);
+  const Bytes match = ds::fixed_stream(tokens);
+  for (uint32_t out_max : {4u, 5u, 100u, 203u}) {
+    intended.push_back({env.decompress(match, out_max), dfl::ST_OVERRUN, "match_" + std::to_string(out_max)});
+  }
+  intended.push_back({env.decompress(match, 204), dfl::ST_OVERRUN, "match_then_literal"});
+  intended.push_back({env.decompress(match, 209), dfl::ST_OK, "match_exact"});
+
+  // Nothing to send fits a limit of zero
+  intended.push_back({env.decompress(ds::fixed_stream({}), 0), dfl::ST_OK, "empty_zero"});
+  intended.push_back({env.decompress(ds::empty_stored_stream(10, {}), 0), dfl::ST_OK, "stored_empty_zero"});
+  env.run_until_idle();
+  check_intended(env, intended);
+}
+
+// ============================================================================
+// Performance
+// ============================================================================
+
+namespace {
+
+// One job at full rate, output bytes per cycle from the first input beat to
+// the last output beat
+void measure(Env& env, const char* name, const Bytes& stream, const Bytes& data, double target) {
+  set_backpressure(env, 1.0, 1.0);
+  env.poll_gap_max = 256;
+  const int id = env.decompress(stream, kOutMaxAll);
+  env.run_until_idle();
+  const JobRecord& record = env.job(id);
+  if (record.out != data) env.fail("%s: output differs from the bytes zlib compressed", name);
+  const uint64_t cycles = record.last_out_cycle - record.first_in_cycle + 1;
+  const double rate = static_cast<double>(record.out.size()) / static_cast<double>(cycles);
+  std::printf("%s: %zu bytes in, %zu bytes out, %llu cycles from first input to last output beat, "
+              "%.2f output bytes per cycle, target %.1f\n",
+              name, stream.size(), record.out.size(), static_cast<unsigned long long>(cycles), rate,
+              target);
+  if (rate < target) env.fail("%s: %.2f output bytes per cycle, below the target of %.1f", name, rate, target);
+}
+
+}  // namespace
+
+TB_TEST(dfl_perf_inflate_text) {
+  const Bytes text = text_bytes(kTextSeed, kPerfBytes);
+  measure(env, "decompress, text corpus at zlib level 6", ds::zlib_deflate(text, 6, 0), text, kTextTarget);
+}
+
+TB_TEST(dfl_perf_inflate_stored) {
+  const Bytes data = random_bytes(env.rng(), kPerfBytes);
+  measure(env, "decompress, stored blocks", ds::stored_stream(data), data, kStoredTarget);
+}
+
+}  // namespace tb
