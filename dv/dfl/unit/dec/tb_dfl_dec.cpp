@@ -189,17 +189,38 @@ class Bench {
 
   ~Bench() { top_->final(); }
 
+  // Inputs stay offered through the reset. The control unit and the copy
+  // engine are in reset as well, so the job port is not checked.
   void reset() {
     top_->rst_n = 0;
+    top_->ctl_dec_job_valid = 1;
+    top_->inflate_in_tvalid = 1;
+    top_->dec_copy_ready = 1;
+    top_->copy_dec_stop = 0;
+    tick();
+    for (int i = 0; i < 4; i++) {
+      top_->eval();
+      const char* active = top_->inflate_in_tready ? "inflate_in_tready"
+                           : top_->dec_copy_valid  ? "dec_copy_valid"
+                           : top_->dec_ctl_done    ? "dec_ctl_done"
+                                                   : nullptr;
+      if (active) {
+        printf("FAIL %s high in reset\n", active);
+        fail_count_++;
+      }
+      tick();
+    }
     clear_inputs();
-    for (int i = 0; i < 5; i++) tick();
     top_->rst_n = 1;
     for (int i = 0; i < 3; i++) tick();
   }
 
-  // Runs the jobs to their ends; valid_p and ready_p set the input and token
-  // rates. Returns false on a hang.
-  bool run(std::vector<Job>& jobs, double valid_p, double ready_p, uint64_t seed) {
+  // Runs the jobs to their ends, or for stop_after cycles when that is not
+  // zero; valid_p and ready_p set the input and token rates. Returns false on
+  // a hang.
+  bool run(std::vector<Job>& jobs, double valid_p, double ready_p, uint64_t seed,
+           uint64_t stop_after = 0) {
+    const uint64_t first_cycle = cycle_;
     std::mt19937_64 rng(seed);
     std::uniform_real_distribution<double> coin(0.0, 1.0);
     std::vector<std::pair<size_t, size_t>> beats;  // job, beat
@@ -280,6 +301,7 @@ class Bench {
         }
       }
       tick();
+      if (stop_after && cycle_ - first_cycle >= stop_after) return true;
       idle = progress ? 0 : idle + 1;
       if (idle > kIdleLimit) {
         printf("FAIL hang: no transfer in %llu cycles (job %zu of %zu, tokens of job %zu, done %zu)\n",
@@ -644,6 +666,25 @@ int main(int argc, char** argv) {
     }
     if (!finished) failed++;
   }
+
+  // Reset in the middle of a long job, then the short jobs again
+  std::vector<Job> cut = {jobs.back()};
+  bench.run(cut, 0.9, 0.9, seed * 7 + 2, 3000);
+  bench.reset();
+  std::vector<Job> again;
+  for (const Job& job : jobs)
+    if (job.beats.size() < 40) again.push_back(job);
+  bool finished = bench.run(again, 0.8, 0.8, seed * 7 + 3);
+  for (Job& job : again) {
+    if (!finished && !job.done) continue;
+    checked++;
+    if (!check_job(job, false)) {
+      failed++;
+      for (const std::string& error : job.errors)
+        printf("FAIL after reset/%s: %s\n", job.name.c_str(), error.c_str());
+    }
+  }
+  if (!finished) failed++;
 
   printf("status mix:");
   for (int s = 0; s <= dfl::ST_TRAILING; s++)

@@ -524,18 +524,33 @@ class Bench {
 
   ~Bench() { top_->final(); }
 
+  // A descriptor stays offered through the reset. The block buffer is in
+  // reset as well, so only the tree builder's own transfers are checked.
   void reset() {
     top_->rst_n = 0;
+    top_->blk_tree_valid = 1;
+    top_->tree_enc_ready = 1;
+    top_->enc_tree_set_free = 0;
+    tick();
+    for (int i = 0; i < 4; i++) {
+      top_->eval();
+      if (top_->tree_enc_valid) fail("tree_enc_valid high in reset");
+      if (top_->tree_enc_wr_en) fail("tree_enc_wr_en high in reset");
+      tick();
+    }
     top_->blk_tree_valid = 0;
     top_->tree_enc_ready = 0;
-    top_->enc_tree_set_free = 0;
-    for (int i = 0; i < 5; i++) tick();
     top_->rst_n = 1;
     for (int i = 0; i < 3; i++) tick();
+    expect_set_ = -1;
+    busy_[0] = busy_[1] = 0;
+    for (TableSet& set : sets_) clear_written(set);
   }
 
-  // Runs the blocks through; returns false on a hang
-  bool run(std::vector<Block>& blocks, double ready_p, int free_delay_max) {
+  // Runs the blocks through, or for stop_after cycles when that is not zero;
+  // returns false on a hang
+  bool run(std::vector<Block>& blocks, double ready_p, int free_delay_max, uint64_t stop_after = 0) {
+    const uint64_t first_cycle = cycle_;
     std::uniform_real_distribution<double> coin(0.0, 1.0);
     size_t next_desc = 0;  // offered to the tree
     size_t next_enc = 0;   // expected from the tree
@@ -632,6 +647,7 @@ class Bench {
         progress = true;
       }
       tick();
+      if (stop_after && cycle_ - first_cycle >= stop_after) return true;
       idle = progress ? 0 : idle + 1;
       if (idle > kIdleLimit) {
         fail("hang: no transfer in " + std::to_string(kIdleLimit) + " cycles at block " +
@@ -760,6 +776,10 @@ class Bench {
         }
       }
     }
+    clear_written(tables);
+  }
+
+  static void clear_written(TableSet& tables) {
     for (Entry& entry : tables.litlen) entry.written = false;
     for (Entry& entry : tables.dist) entry.written = false;
     for (Entry& entry : tables.header) entry.written = false;
@@ -867,6 +887,17 @@ int main(int argc, char** argv) {
   bool finished = bench.run(slow, 0.4, 300);
   std::vector<Block> fast = blocks;
   finished = finished && bench.run(fast, 1.0, 2);
+
+  // Reset in the middle of a run, then the first jobs again
+  std::vector<Block> cut = blocks;
+  bench.run(cut, 0.7, 20, 2500);
+  bench.reset();
+  std::vector<Block> again;
+  for (const Block& block : blocks) {
+    again.push_back(block);
+    if (again.size() >= 30 && (block.final_blk || block.abort)) break;
+  }
+  finished = finished && bench.run(again, 0.7, 20);
 
   uint64_t worst = 0, total = 0;
   size_t timed = 0;
