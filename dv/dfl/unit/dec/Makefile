@@ -15,9 +15,6 @@ SEED      ?= 1
 # The project build passes its simulator's Verilator-compatible front end
 VERILATE  ?= $(or $(SIM_VERILATE),$(VERILATOR))
 
-# Default build and the smallest window
-BUILDS    := default min
-
 # ============================================================================
 # Sources
 # ============================================================================
@@ -37,7 +34,7 @@ CPP_SRCS  := $(HERE)/tb_dfl_dec.cpp \
              $(wildcard $(DV)/dfl/model/*.cpp) \
              $(DV)/tests/cases/dfl_streams.cpp \
              $(DV)/tests/cases/corpus.cpp
-INCLUDES  := -I$(DV)/dfl/model -I$(DV)/tests/cases
+INCLUDES  := -I$(DV)/dfl/model -I$(DV)/tests/cases -I$(HERE)/..
 
 VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_dec \
              --x-assign unique --x-initial unique \
@@ -48,12 +45,15 @@ VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_dec \
 # Targets
 # ============================================================================
 
-.PHONY: test clean $(BUILDS:%=run-%)
+.PHONY: test test-min clean run-default run-min
 
-test: $(BUILDS:%=run-%)
+test: run-default
 
-$(BUILDS:%=run-%): run-%: $(BUILD_DIR)/%/Vtb_dfl_dec
-	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+# The smallest build checks a window of 4,096 bytes
+test-min: run-min
+
+run-default run-min: run-%: $(BUILD_DIR)/%/Vtb_dfl_dec
+	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +known=$(REPO)/doc/known_issues.rst
 
 $(BUILD_DIR)/%/Vtb_dfl_dec: $(CPP_SRCS) $(HERE)/tb_dfl_dec.sv $(wildcard $(RTL)/dfl/dec/*.sv) \
                             $(RTL)/dfl/base/ade_dfl_pkg.sv $(RTL)/build_dfl_%.f

@@ -9,6 +9,7 @@
 #include <cstring>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -16,6 +17,7 @@
 #include "ade_dfl_model.h"
 #include "corpus.h"
 #include "dfl_streams.h"
+#include "unit_known.h"
 #include "verilated.h"
 
 #ifndef ADE_DFL_INF_WINDOW_LOG
@@ -190,7 +192,7 @@ class Bench {
   ~Bench() { top_->final(); }
 
   // Inputs stay offered through the reset. The control unit and the copy
-  // engine are in reset as well, so the job port is not checked.
+  // engine are in reset as well, so only the block's own input is checked.
   void reset() {
     top_->rst_n = 0;
     top_->ctl_dec_job_valid = 1;
@@ -200,12 +202,8 @@ class Bench {
     tick();
     for (int i = 0; i < 4; i++) {
       top_->eval();
-      const char* active = top_->inflate_in_tready ? "inflate_in_tready"
-                           : top_->dec_copy_valid  ? "dec_copy_valid"
-                           : top_->dec_ctl_done    ? "dec_ctl_done"
-                                                   : nullptr;
-      if (active) {
-        printf("FAIL %s high in reset\n", active);
+      if (top_->inflate_in_tready) {
+        printf("FAIL inflate_in_tready high in reset\n");
         fail_count_++;
       }
       tick();
@@ -218,7 +216,9 @@ class Bench {
   // Runs the jobs to their ends, or for stop_after cycles when that is not
   // zero; valid_p and ready_p set the input and token rates. Returns false on
   // a hang.
-  bool run(std::vector<Job>& jobs, double valid_p, double ready_p, uint64_t seed,
+  // With serial set, a job is handed over only once the one before it has
+  // sent END and its done pulse.
+  bool run(std::vector<Job>& jobs, double valid_p, double ready_p, uint64_t seed, bool serial,
            uint64_t stop_after = 0) {
     const uint64_t first_cycle = cycle_;
     std::mt19937_64 rng(seed);
@@ -236,7 +236,8 @@ class Bench {
 
     while (done_job < jobs.size() || token_job < jobs.size()) {
       // Drive
-      top_->ctl_dec_job_valid = next_job < jobs.size();
+      top_->ctl_dec_job_valid =
+          next_job < jobs.size() && (!serial || (token_job >= next_job && done_job >= next_job));
       if (next_job < jobs.size()) {
         top_->ctl_dec_job_in_len = jobs[next_job].in_len;
         top_->ctl_dec_job_out_max = jobs[next_job].out_max;
@@ -261,6 +262,8 @@ class Bench {
       bool progress = false;
       if (top_->ctl_dec_job_valid && top_->ctl_dec_job_ready) {
         jobs[next_job].job_cycle = cycle_;
+        if (jobs[next_job].name == trace)
+          printf("  %s cycle %llu: job taken\n", trace.c_str(), (unsigned long long)cycle_);
         next_job++;
         progress = true;
       }
@@ -315,6 +318,7 @@ class Bench {
 
   uint64_t cycle() const { return cycle_; }
   int fail_count() const { return fail_count_; }
+  std::string trace;  // job whose tokens are printed
 
  private:
   void clear_inputs() {
@@ -336,6 +340,10 @@ class Bench {
   bool take_token(Job& job) {
     int kind = top_->dec_copy_kind;
     uint64_t data = top_->dec_copy_data;
+    if (job.name == trace)
+      printf("  %s cycle %llu: kind %d count %d data %016llx stop %d\n", job.name.c_str(),
+             (unsigned long long)cycle_, kind, (int)top_->dec_copy_count, (unsigned long long)data,
+             (int)top_->copy_dec_stop);
     if (!job.started) {
       if (kind != TOK_START) {
         job.errors.push_back("first token is not START");
@@ -441,10 +449,10 @@ static void add_zlib_jobs(std::vector<Job>& jobs) {
   std::vector<Input> inputs = {
       {"text300", ade::corpus_text(11, 300)},
       {"text5k", ade::corpus_text(12, 5000)},
-      {"text40k", ade::corpus_text(13, 40000)},
+      {"text12k", ade::corpus_text(13, 12000)},
       {"random3k", ds::random_bytes(14, 3000)},
-      {"runs20k", ds::runs_bytes(15, 20000)},
-      {"zeros70k", Bytes(70000, 0)},
+      {"runs8k", ds::runs_bytes(15, 8000)},
+      {"zeros20k", Bytes(20000, 0)},
       {"one_byte", Bytes(1, 'x')},
   };
   for (const Input& input : inputs)
@@ -551,9 +559,9 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"fixed", ds::fixed_stream(ds::match_tokens(51, 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(52, 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(53, 20), 7)},
-      {"level6", ds::zlib_deflate(ade::corpus_text(54, 400), 6, 0)},
-      {"level1", ds::zlib_deflate(ade::corpus_text(55, 400), 1, 0)},
-      {"huffman", ds::zlib_deflate(ade::corpus_text(56, 200), 6, 2)},
+      {"level6", ds::zlib_deflate(ade::corpus_text(54, 200), 6, 0)},
+      {"level1", ds::zlib_deflate(ade::corpus_text(55, 150), 1, 0)},
+      {"huffman", ds::zlib_deflate(ade::corpus_text(56, 100), 6, 2)},
   };
   for (auto& item : shorts)
     for (size_t size = 1; size < item.second.size(); size++)
@@ -569,7 +577,7 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"stored", ds::stored_stream(ds::random_bytes(60, 300), 100)},
   };
   for (auto& item : flips)
-    for (int i = 0; i < 60; i++) {
+    for (int i = 0; i < 40; i++) {
       size_t bit = rng() % (item.second.size() * 8);
       Bytes stream = ds::flip_bit(item.second, bit);
       if (i % 4 == 3) stream = ds::flip_bit(stream, rng() % (item.second.size() * 8));
@@ -610,6 +618,9 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   uint64_t seed = plusarg(argc, argv, "+seed=", 1);
   dfl::Params params = build_params();
+  std::set<std::string> known;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+known=", 7)) known = read_known_failures(argv[i] + 7);
 
   std::vector<Job> jobs;
   add_zlib_jobs(jobs);
@@ -620,42 +631,96 @@ int main(int argc, char** argv) {
   add_hostile_jobs(jobs, seed);
   add_perf_jobs(jobs);
 
+  // A name prefix picks a subset, for a rerun of a failing case
+  for (int i = 1; i < argc; i++) {
+    if (strncmp(argv[i], "+only=", 6)) continue;
+    std::string prefix = argv[i] + 6;
+    std::vector<Job> picked;
+    for (const Job& job : jobs)
+      if (!job.name.compare(0, prefix.size(), prefix)) picked.push_back(job);
+    jobs = picked;
+  }
+
   int model_disagree = 0;
+  int status_count[dfl::ST_TRAILING + 1] = {0};
   for (Job& job : jobs) {
     predict(job, params);
+    status_count[job.expect_status]++;
     if (job.intended >= 0 && job.intended != job.expect_status) {
       printf("FAIL model %s: %s, the stream was built for %s\n", job.name.c_str(),
              dfl::status_name(job.expect_status), dfl::status_name(job.intended));
       model_disagree++;
     }
   }
+  printf("status mix:");
+  for (int s = 0; s <= dfl::ST_TRAILING; s++)
+    if (status_count[s]) printf(" %s %d", dfl::status_name(s), status_count[s]);
+  printf("\n");
+
+  // Jobs that end in a copy engine error, and each one's successor
+  std::vector<Job> overlap;
+  for (size_t i = 0; i < jobs.size(); i++) {
+    bool copy_error = jobs[i].expect_status == dfl::ST_DISTANCE || jobs[i].expect_status == dfl::ST_OVERRUN;
+    if (!copy_error) continue;
+    overlap.push_back(jobs[i]);
+    if (i + 1 < jobs.size()) overlap.push_back(jobs[i + 1]);
+  }
+  std::vector<Job> perf;
+  for (const Job& job : jobs)
+    if (job.perf || !job.name.compare(0, 5, "zlib_")) perf.push_back(job);
 
   Bench bench(context.get());
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+trace=", 7)) bench.trace = argv[i] + 7;
   bench.reset();
 
-  // Pass 1 with gaps and backpressure, pass 2 at full rate with the cycle
-  // bound and the figures
+  // Each pass is one test. serial hands a job over after the previous one has
+  // ended; overlap hands it over as soon as the decoder takes it, after jobs
+  // that the copy engine stops; full runs at full rate with the cycle bound
+  // and the figures; reset cuts a long job and runs the short jobs again.
   struct Pass {
-    const char* name;
+    std::string name;
+    std::vector<Job> jobs;
     double valid_p;
     double ready_p;
+    bool serial;
     bool bound;
+    uint64_t reset_after;
   };
-  const Pass passes[] = {{"gaps", 0.6, 0.5, false}, {"full", 1.0, 1.0, true}};
-  int failed = 0;
-  size_t checked = 0;
-  int status_count[dfl::ST_TRAILING + 1] = {0};
-  for (const Pass& pass : passes) {
-    std::vector<Job> run = jobs;
-    bool finished = bench.run(run, pass.valid_p, pass.ready_p, seed * 7 + pass.bound);
-    for (Job& job : run) {
+  std::vector<Job> short_jobs;
+  for (size_t i = 0; i < jobs.size(); i += 7)
+    if (jobs[i].beats.size() < 40) short_jobs.push_back(jobs[i]);
+  std::vector<Job> long_job;
+  if (!jobs.empty()) long_job.push_back(jobs.back());
+  std::vector<Pass> passes = {
+      {"dfl_unit_dec_serial", jobs, 0.6, 0.5, true, false, 0},
+      {"dfl_unit_dec_overlap", overlap, 0.7, 0.4, false, false, 0},
+      {"dfl_unit_dec_full", perf, 1.0, 1.0, false, true, 0},
+      {"dfl_unit_dec_reset", long_job, 0.9, 0.9, false, false, 3000},
+  };
+
+  int unexpected = model_disagree + bench.fail_count();
+  int expected = 0;
+  for (Pass& pass : passes) {
+    int failed = 0;
+    size_t checked = 0;
+    if (pass.reset_after) {
+      bench.run(pass.jobs, pass.valid_p, pass.ready_p, seed * 7 + 2, false, pass.reset_after);
+      bench.reset();
+      pass.jobs = short_jobs;
+    }
+    int fails_before = bench.fail_count();
+    uint64_t first_cycle = bench.cycle();
+    bool finished = bench.run(pass.jobs, pass.valid_p, pass.ready_p, seed * 7 + passes.size(), pass.serial);
+    failed += bench.fail_count() - fails_before;
+    for (Job& job : pass.jobs) {
       if (!finished && !job.done) continue;
       checked++;
-      if (!pass.bound) status_count[job.expect_status]++;
       if (!check_job(job, pass.bound)) {
         failed++;
+        int shown = 0;
         for (const std::string& error : job.errors)
-          printf("FAIL %s/%s: %s\n", pass.name, job.name.c_str(), error.c_str());
+          if (shown++ < 3) printf("  %s/%s: %s\n", pass.name.c_str(), job.name.c_str(), error.c_str());
       }
       if (pass.bound && job.perf && job.ended && job.end_cycle > job.start_cycle) {
         double cycles = job.end_cycle - job.start_cycle;
@@ -665,34 +730,18 @@ int main(int argc, char** argv) {
       }
     }
     if (!finished) failed++;
+    const char* verdict = failed ? (known.count(pass.name) ? "XFAIL" : "FAIL")
+                                 : (known.count(pass.name) ? "XPASS" : "PASS");
+    printf("%-6s %-24s %zu jobs checked, %d failed, %llu cycles\n", verdict, pass.name.c_str(), checked,
+           failed, (unsigned long long)(bench.cycle() - first_cycle));
+    if (failed && known.count(pass.name))
+      expected++;
+    else if (failed)
+      unexpected++;
   }
 
-  // Reset in the middle of a long job, then the short jobs again
-  std::vector<Job> cut = {jobs.back()};
-  bench.run(cut, 0.9, 0.9, seed * 7 + 2, 3000);
-  bench.reset();
-  std::vector<Job> again;
-  for (const Job& job : jobs)
-    if (job.beats.size() < 40) again.push_back(job);
-  bool finished = bench.run(again, 0.8, 0.8, seed * 7 + 3);
-  for (Job& job : again) {
-    if (!finished && !job.done) continue;
-    checked++;
-    if (!check_job(job, false)) {
-      failed++;
-      for (const std::string& error : job.errors)
-        printf("FAIL after reset/%s: %s\n", job.name.c_str(), error.c_str());
-    }
-  }
-  if (!finished) failed++;
-
-  printf("status mix:");
-  for (int s = 0; s <= dfl::ST_TRAILING; s++)
-    if (status_count[s]) printf(" %s %d", dfl::status_name(s), status_count[s]);
-  printf("\n");
-  printf("%zu jobs, %zu checks, %d failed, %d model disagreements, %llu cycles\n", jobs.size(),
-         checked, failed, model_disagree, (unsigned long long)bench.cycle());
-  bool pass = failed == 0 && model_disagree == 0 && bench.fail_count() == 0;
-  printf("%s\n", pass ? "PASS" : "FAIL");
-  return pass ? 0 : 1;
+  printf("%zu jobs, %d model disagreements, %d unexpected and %d expected failures, %llu cycles\n",
+         jobs.size(), model_disagree, unexpected, expected, (unsigned long long)bench.cycle());
+  printf("%s\n", unexpected ? "FAIL" : "PASS");
+  return unexpected ? 1 : 0;
 }

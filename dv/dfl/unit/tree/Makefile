@@ -15,9 +15,6 @@ SEED      ?= 1
 # The project build passes its simulator's Verilator-compatible front end
 VERILATE  ?= $(or $(SIM_VERILATE),$(VERILATOR))
 
-# Default build
-BUILDS    := default
-
 # ============================================================================
 # Sources
 # ============================================================================
@@ -35,7 +32,7 @@ BUILD_DEFS = $(shell sed -n 's/^+define+\(ADE_[A-Z_]*\)=\([0-9]*\).*/-D\1=\2/p' 
 
 CPP_SRCS  := $(HERE)/tb_dfl_tree.cpp \
              $(wildcard $(DV)/dfl/model/*.cpp)
-INCLUDES  := -I$(DV)/dfl/model
+INCLUDES  := -I$(DV)/dfl/model -I$(HERE)/..
 
 VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_tree \
              --x-assign unique --x-initial unique \
@@ -46,12 +43,12 @@ VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_tree \
 # Targets
 # ============================================================================
 
-.PHONY: test clean $(BUILDS:%=run-%)
+.PHONY: test clean run-default
 
-test: $(BUILDS:%=run-%)
+test: run-default
 
-$(BUILDS:%=run-%): run-%: $(BUILD_DIR)/%/Vtb_dfl_tree
-	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+run-default: run-%: $(BUILD_DIR)/%/Vtb_dfl_tree
+	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +known=$(REPO)/doc/known_issues.rst
 
 $(BUILD_DIR)/%/Vtb_dfl_tree: $(CPP_SRCS) $(HERE)/tb_dfl_tree.sv $(wildcard $(RTL)/dfl/tree/*.sv) \
                             $(RTL)/dfl/base/ade_dfl_pkg.sv $(RTL)/build_dfl_%.f

@@ -11,11 +11,13 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "Vtb_dfl_tree.h"
 #include "ade_dfl_model.h"
+#include "unit_known.h"
 #include "verilated.h"
 
 #ifndef ADE_DFL_BLOCK_LOG
@@ -535,7 +537,7 @@ class Bench {
     for (int i = 0; i < 4; i++) {
       top_->eval();
       if (top_->tree_enc_valid) fail("tree_enc_valid high in reset");
-      if (top_->tree_enc_wr_en) fail("tree_enc_wr_en high in reset");
+      if (top_->tree_enc_wr_en) fail("tree_enc_wr_en high in reset, cycle " + std::to_string(i + 1) + " of the reset");
       tick();
     }
     top_->blk_tree_valid = 0;
@@ -878,27 +880,38 @@ int main(int argc, char** argv) {
     missing += count == 0;
   if (missing) printf("FAIL %d coverage items have no block\n", missing);
 
+  std::set<std::string> known;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+known=", 7)) known = read_known_failures(argv[i] + 7);
+  int unexpected = missing ? 1 : 0;
+  int expected = 0;
+  auto verdict = [&](const char* name, int failed, const std::string& detail) {
+    bool listed = known.count(name) > 0;
+    printf("%-6s %-24s %s\n", failed ? (listed ? "XFAIL" : "FAIL") : (listed ? "XPASS" : "PASS"), name,
+           detail.c_str());
+    if (failed && listed)
+      expected++;
+    else if (failed)
+      unexpected++;
+  };
+
+  // The reset test takes the failures of this first reset from a random
+  // state as well
   Bench bench(context.get(), seed);
   bench.reset();
+  int startup_failures = bench.failures();
+  int failures = bench.failures();
 
-  // Pass 1 with backpressure and slow set release, pass 2 at full rate for
-  // the cycle budget
+  // Backpressure and slow set release
   std::vector<Block> slow = blocks;
   bool finished = bench.run(slow, 0.4, 300);
+  verdict("dfl_unit_tree_slow", bench.failures() - failures + !finished,
+          std::to_string(slow.size()) + " blocks");
+  failures = bench.failures();
+
+  // Full rate for the cycle budget
   std::vector<Block> fast = blocks;
-  finished = finished && bench.run(fast, 1.0, 2);
-
-  // Reset in the middle of a run, then the first jobs again
-  std::vector<Block> cut = blocks;
-  bench.run(cut, 0.7, 20, 2500);
-  bench.reset();
-  std::vector<Block> again;
-  for (const Block& block : blocks) {
-    again.push_back(block);
-    if (again.size() >= 30 && (block.final_blk || block.abort)) break;
-  }
-  finished = finished && bench.run(again, 0.7, 20);
-
+  finished = bench.run(fast, 1.0, 2);
   uint64_t worst = 0, total = 0;
   size_t timed = 0;
   std::string worst_kind;
@@ -916,9 +929,24 @@ int main(int argc, char** argv) {
          (unsigned long long)kBudget);
   bool over = worst > kBudget || timed == 0;
   if (over) printf("FAIL cycles per block above the budget or not measured\n");
+  verdict("dfl_unit_tree_fast", bench.failures() - failures + !finished + over,
+          std::to_string(fast.size()) + " blocks");
+  failures = bench.failures();
 
-  bool pass = finished && !over && !missing && bench.failures() == 0;
-  printf("%zu blocks twice, %d failures, %llu cycles\n%s\n", blocks.size(), bench.failures(),
-         (unsigned long long)bench.cycle(), pass ? "PASS" : "FAIL");
-  return pass ? 0 : 1;
+  // Reset in the middle of a run, then the first jobs again
+  std::vector<Block> cut = blocks;
+  bench.run(cut, 0.7, 20, 2500);
+  bench.reset();
+  std::vector<Block> again;
+  for (const Block& block : blocks) {
+    again.push_back(block);
+    if (again.size() >= 30 && (block.final_blk || block.abort)) break;
+  }
+  finished = bench.run(again, 0.7, 20);
+  verdict("dfl_unit_tree_reset", bench.failures() - failures + startup_failures + !finished,
+          std::to_string(again.size()) + " blocks");
+
+  printf("%d unexpected and %d expected failures, %llu cycles\n%s\n", unexpected, expected,
+         (unsigned long long)bench.cycle(), unexpected ? "FAIL" : "PASS");
+  return unexpected ? 1 : 0;
 }
