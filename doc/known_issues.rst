@@ -30,6 +30,14 @@ following table. The test runner reports each of them as an expected failure.
        sends START and END at once, so its output is cut short with status
        OK. The unit testbench hands each job over as soon as the decoder
        takes it (microarchitecture section 2.6).
+   * - dfl_dec_out_max
+     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: the job after
+       one that ends in OVERRUN is cut short and completes OK (a stream of 209
+       bytes gave 3).
+   * - dfl_dec_bit_flips
+     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: a job after
+       one that ends in OVERRUN or DISTANCE completes OK with no output where
+       the model gives HEADER.
    * - dfl_unit_tree_reset
      - The tree builder raises ``tree_enc_wr_en`` for one cycle in reset
        when it starts from a random state, so a write strobe comes from a

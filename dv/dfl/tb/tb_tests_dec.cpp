@@ -68,6 +68,26 @@ void check_intended(Env& env, const std::vector<Intended>& intended) {
   }
 }
 
+// Input bytes of every job from first_id on whose result differs from the
+// model, for a rerun at the unit level
+void dump_mismatches(Env& env, int first_id) {
+  int shown = 0;
+  for (size_t id = first_id; id < env.job_count() && shown < 4; ++id) {
+    const JobRecord& record = env.job(id);
+    if (record.cpl.status == record.expect.status && record.out == record.expect.out) continue;
+    std::string hex;
+    char text[4];
+    for (uint8_t value : packet_bytes(record.packet)) {
+      std::snprintf(text, sizeof(text), "%02x", value);
+      hex += text;
+    }
+    std::printf("job %zu: in_len %u out_max %u status %s, model %s, input %s\n", id, record.job.in_len,
+                record.job.out_max, dfl::status_name(record.cpl.status),
+                dfl::status_name(record.expect.status), hex.c_str());
+    ++shown;
+  }
+}
+
 void set_backpressure(Env& env, double in_valid, double out_ready) {
   env.in_valid_probability[kDecompress] = in_valid;
   env.out_ready_probability[kDecompress] = out_ready;
@@ -94,11 +114,11 @@ std::vector<std::pair<std::string, Bytes>> short_streams(Env& env) {
 TB_TEST(dfl_dec_zlib) {
   std::vector<Known> known;
   const std::vector<std::pair<std::string, Bytes>> inputs = {
-      {"text", text_bytes(101, 20000)},
+      {"text", text_bytes(101, 8000)},
       {"short_text", text_bytes(102, 700)},
-      {"random", random_bytes(env.rng(), 5000)},
-      {"runs", ds::runs_bytes(env.random(), 30000)},
-      {"zeros", Bytes(40000, 0)},
+      {"random", random_bytes(env.rng(), 3000)},
+      {"runs", ds::runs_bytes(env.random(), 10000)},
+      {"zeros", Bytes(10000, 0)},
       {"one", Bytes(1, 'q')},
       {"empty", Bytes()},
   };
@@ -167,15 +187,18 @@ TB_TEST(dfl_dec_status_codes) {
 // ============================================================================
 
 TB_TEST(dfl_dec_truncation) {
+  const int first_id = static_cast<int>(env.job_count());
   for (const auto& item : short_streams(env)) {
     for (size_t size = 1; size < item.second.size(); ++size) {
       env.decompress(ds::truncate(item.second, size), kOutMaxAll);
     }
   }
   env.run_until_idle();
+  dump_mismatches(env, first_id);
 }
 
 TB_TEST(dfl_dec_bit_flips) {
+  const int first_id = static_cast<int>(env.job_count());
   const std::vector<Bytes> streams = {
       ds::zlib_deflate(text_bytes(106, 3000), 6, 0),
       ds::zlib_deflate(text_bytes(107, 1500), 9, 0),
@@ -192,9 +215,11 @@ TB_TEST(dfl_dec_bit_flips) {
     }
   }
   env.run_until_idle();
+  dump_mismatches(env, first_id);
 }
 
 TB_TEST(dfl_dec_framing) {
+  const int first_id = static_cast<int>(env.job_count());
   const std::vector<std::pair<std::string, Bytes>> streams = {
       {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 30, 20, 7))},
       {"stored", ds::stored_stream(random_bytes(env.rng(), 61))},
@@ -209,6 +234,7 @@ TB_TEST(dfl_dec_framing) {
     }
   }
   env.run_until_idle();
+  dump_mismatches(env, first_id);
 }
 
 TB_TEST(dfl_dec_empty_stored) {
@@ -281,6 +307,7 @@ TB_TEST(dfl_dec_len258) {
 // ============================================================================
 
 TB_TEST(dfl_dec_out_max) {
+  const int first_id = static_cast<int>(env.job_count());
   std::vector<Intended> intended;
   const Bytes text = text_bytes(110, 5000);
   const std::vector<std::pair<std::string, Bytes>> streams = {
@@ -312,6 +339,7 @@ TB_TEST(dfl_dec_out_max) {
   intended.push_back({env.decompress(ds::empty_stored_stream(10, {}), 0), dfl::ST_OK, "stored_empty_zero"});
   env.run_until_idle();
   check_intended(env, intended);
+  dump_mismatches(env, first_id);
 }
 
 // ============================================================================

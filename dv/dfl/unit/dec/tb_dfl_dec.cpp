@@ -631,6 +631,15 @@ int main(int argc, char** argv) {
   add_hostile_jobs(jobs, seed);
   add_perf_jobs(jobs);
 
+  // A stream given in hex replaces the list, for a rerun of a top-level case
+  for (int i = 1; i < argc; i++) {
+    if (strncmp(argv[i], "+stream=", 8)) continue;
+    Bytes stream;
+    for (const char* hex = argv[i] + 8; hex[0] && hex[1]; hex += 2)
+      stream.push_back(std::stoi(std::string(hex, 2), nullptr, 16));
+    jobs = {stream_job("stream", stream, -1, plusarg(argc, argv, "+out_max=", kOutMaxAll))};
+  }
+
   // A name prefix picks a subset, for a rerun of a failing case
   for (int i = 1; i < argc; i++) {
     if (strncmp(argv[i], "+only=", 6)) continue;
