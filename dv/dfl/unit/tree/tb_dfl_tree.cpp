@@ -11,11 +11,13 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "Vtb_dfl_tree.h"
 #include "ade_dfl_model.h"
+#include "unit_known.h"
 #include "verilated.h"
 
 #ifndef ADE_DFL_BLOCK_LOG
@@ -524,18 +526,33 @@ class Bench {
 
   ~Bench() { top_->final(); }
 
+  // A descriptor stays offered through the reset. The block buffer is in
+  // reset as well, so only the tree builder's own transfers are checked.
   void reset() {
     top_->rst_n = 0;
+    top_->blk_tree_valid = 1;
+    top_->tree_enc_ready = 1;
+    top_->enc_tree_set_free = 0;
+    tick();
+    for (int i = 0; i < 4; i++) {
+      top_->eval();
+      if (top_->tree_enc_valid) fail("tree_enc_valid high in reset");
+      if (top_->tree_enc_wr_en) fail("tree_enc_wr_en high in reset, cycle " + std::to_string(i + 1) + " of the reset");
+      tick();
+    }
     top_->blk_tree_valid = 0;
     top_->tree_enc_ready = 0;
-    top_->enc_tree_set_free = 0;
-    for (int i = 0; i < 5; i++) tick();
     top_->rst_n = 1;
     for (int i = 0; i < 3; i++) tick();
+    expect_set_ = -1;
+    busy_[0] = busy_[1] = 0;
+    for (TableSet& set : sets_) clear_written(set);
   }
 
-  // Runs the blocks through; returns false on a hang
-  bool run(std::vector<Block>& blocks, double ready_p, int free_delay_max) {
+  // Runs the blocks through, or for stop_after cycles when that is not zero;
+  // returns false on a hang
+  bool run(std::vector<Block>& blocks, double ready_p, int free_delay_max, uint64_t stop_after = 0) {
+    const uint64_t first_cycle = cycle_;
     std::uniform_real_distribution<double> coin(0.0, 1.0);
     size_t next_desc = 0;  // offered to the tree
     size_t next_enc = 0;   // expected from the tree
@@ -632,6 +649,7 @@ class Bench {
         progress = true;
       }
       tick();
+      if (stop_after && cycle_ - first_cycle >= stop_after) return true;
       idle = progress ? 0 : idle + 1;
       if (idle > kIdleLimit) {
         fail("hang: no transfer in " + std::to_string(kIdleLimit) + " cycles at block " +
@@ -760,6 +778,10 @@ class Bench {
         }
       }
     }
+    clear_written(tables);
+  }
+
+  static void clear_written(TableSet& tables) {
     for (Entry& entry : tables.litlen) entry.written = false;
     for (Entry& entry : tables.dist) entry.written = false;
     for (Entry& entry : tables.header) entry.written = false;
@@ -858,16 +880,38 @@ int main(int argc, char** argv) {
     missing += count == 0;
   if (missing) printf("FAIL %d coverage items have no block\n", missing);
 
+  std::set<std::string> known;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+known=", 7)) known = read_known_failures(argv[i] + 7);
+  int unexpected = missing ? 1 : 0;
+  int expected = 0;
+  auto verdict = [&](const char* name, int failed, const std::string& detail) {
+    bool listed = known.count(name) > 0;
+    printf("%-6s %-24s %s\n", failed ? (listed ? "XFAIL" : "FAIL") : (listed ? "XPASS" : "PASS"), name,
+           detail.c_str());
+    if (failed && listed)
+      expected++;
+    else if (failed)
+      unexpected++;
+  };
+
+  // The reset test takes the failures of this first reset from a random
+  // state as well
   Bench bench(context.get(), seed);
   bench.reset();
+  int startup_failures = bench.failures();
+  int failures = bench.failures();
 
-  // Pass 1 with backpressure and slow set release, pass 2 at full rate for
-  // the cycle budget
+  // Backpressure and slow set release
   std::vector<Block> slow = blocks;
   bool finished = bench.run(slow, 0.4, 300);
-  std::vector<Block> fast = blocks;
-  finished = finished && bench.run(fast, 1.0, 2);
+  verdict("dfl_unit_tree_slow", bench.failures() - failures + !finished,
+          std::to_string(slow.size()) + " blocks");
+  failures = bench.failures();
 
+  // Full rate for the cycle budget
+  std::vector<Block> fast = blocks;
+  finished = bench.run(fast, 1.0, 2);
   uint64_t worst = 0, total = 0;
   size_t timed = 0;
   std::string worst_kind;
@@ -885,9 +929,24 @@ int main(int argc, char** argv) {
          (unsigned long long)kBudget);
   bool over = worst > kBudget || timed == 0;
   if (over) printf("FAIL cycles per block above the budget or not measured\n");
+  verdict("dfl_unit_tree_fast", bench.failures() - failures + !finished + over,
+          std::to_string(fast.size()) + " blocks");
+  failures = bench.failures();
 
-  bool pass = finished && !over && !missing && bench.failures() == 0;
-  printf("%zu blocks twice, %d failures, %llu cycles\n%s\n", blocks.size(), bench.failures(),
-         (unsigned long long)bench.cycle(), pass ? "PASS" : "FAIL");
-  return pass ? 0 : 1;
+  // Reset in the middle of a run, then the first jobs again
+  std::vector<Block> cut = blocks;
+  bench.run(cut, 0.7, 20, 2500);
+  bench.reset();
+  std::vector<Block> again;
+  for (const Block& block : blocks) {
+    again.push_back(block);
+    if (again.size() >= 30 && (block.final_blk || block.abort)) break;
+  }
+  finished = bench.run(again, 0.7, 20);
+  verdict("dfl_unit_tree_reset", bench.failures() - failures + startup_failures + !finished,
+          std::to_string(again.size()) + " blocks");
+
+  printf("%d unexpected and %d expected failures, %llu cycles\n%s\n", unexpected, expected,
+         (unsigned long long)bench.cycle(), unexpected ? "FAIL" : "PASS");
+  return unexpected ? 1 : 0;
 }
