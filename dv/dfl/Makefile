@@ -41,7 +41,8 @@ TB_SRCS     := $(DFL_DIR)/tb/tb_main.cpp \
                $(DFL_DIR)/tb/tb_tests_ctl.cpp \
                $(DFL_DIR)/tb/tb_tests_reset.cpp \
                $(DFL_DIR)/tb/tb_tests_perf.cpp \
-               $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp)
+               $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp) \
+               $(wildcard $(DV_DIR)/tests/cases/dfl_streams.cpp)
 
 TB_BIN      := $(BUILD_DIR)/obj/Vade_dfl_top
 
