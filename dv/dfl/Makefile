@@ -67,7 +67,7 @@ RUN_TESTS   := python3 $(DV_DIR)/run_tests.py \
 # Targets
 # ============================================================================
 
-.PHONY: all tb test test-min clean
+.PHONY: all tb test test-long test-min clean
 
 all: tb model
 
@@ -77,6 +77,10 @@ tb:
 
 test: tb model
 	$(RUN_TESTS) --group $(GROUP)
+
+# The longest jobs run for many minutes each
+test-long: tb model
+	$(RUN_TESTS) --group long --timeout 5400
 
 # The smallest build runs the tests that follow the build parameters
 test-min:

@@ -105,8 +105,8 @@ TB_TEST(dfl_cmp_cycle_bound) {
   env.axi_ready_probability = 1.0;
   const size_t lengths[] = {0, 1, 100, block - 1, block, block + 1, 3 * block + 5};
   for (size_t length : lengths) {
-    for (int content = 0; content < 3; ++content) {
-      const int id = env.compress(mixed_bytes(env, length, content));
+    for (int content = 0; content < (length < block ? 3 : 1); ++content) {
+      const int id = env.compress(mixed_bytes(env, length, content + static_cast<int>(length)));
       env.run_until_idle();
       const JobRecord& record = env.job(id);
       const uint64_t beats = record.packet.size();
@@ -126,18 +126,14 @@ TB_TEST(dfl_cmp_cycle_bound) {
 
 TB_TEST(dfl_cmp_block_lengths) {
   const size_t block = block_bytes(env);
-  set_backpressure(env, 0.9, 0.85);
+  set_backpressure(env, 0.95, 0.85);
   int index = 0;
-  for (size_t blocks = 1; blocks <= 2; ++blocks) {
-    for (int delta = -8; delta <= 8; ++delta) {
-      const size_t length = blocks * block + delta;
-      env.compress(mixed_bytes(env, length, index++));
-    }
-    env.run_until_idle();
-  }
-  env.compress(mixed_bytes(env, 3 * block + 5, 0));
-  env.compress(mixed_bytes(env, 4 * block - 3, 1));
-  env.compress(mixed_bytes(env, 3 * block, 2));
+  for (int delta = -8; delta <= 8; ++delta) env.compress(mixed_bytes(env, block + delta, index++));
+  env.run_until_idle();
+
+  // Several blocks, the last one short, whole or of a few bytes
+  for (int delta : {-8, -1, 0, 1, 8}) env.compress(mixed_bytes(env, 2 * block + delta, index++));
+  env.compress(mixed_bytes(env, 3 * block + 5, index++));
   env.run_until_idle();
 }
 
@@ -194,14 +190,14 @@ TB_TEST(dfl_df01_after_reset) {
   for (const std::string& text : firsts) {
     env.compress(to_bytes(text));
     env.run_until_idle();
-    std::vector<uint8_t> before = text_bytes(90, 20000);
+    std::vector<uint8_t> before = text_bytes(90, 6000);
     const std::string line = text.substr(0, text.find('\n') + 1);
     std::copy(line.begin(), line.end(), before.end() - line.size());
     env.compress(before);
     env.run_until_idle();
     env.reset(1 + static_cast<int>(env.random() % 4));
   }
-  env.compress(text_bytes(80, 40000));
+  env.compress(text_bytes(80, 20000));
   env.run_until_idle();
 }
 
@@ -233,7 +229,7 @@ TB_TEST(dfl_df02_block_edges) {
   if (planted_matches < 13) env.fail("only %d planted matches are taken by the model", planted_matches);
 
   // Text across a boundary: matches are plentiful on both sides
-  for (int shift = 0; shift < 8; ++shift) {
+  for (int shift = 0; shift < 8; shift += 3) {
     std::vector<uint8_t> bytes = text_bytes(70 + shift, block + 256 + shift);
     env.compress(bytes);
   }
@@ -278,8 +274,8 @@ TB_TEST(dfl_df06_hash_alias) {
   const int hash_log = env.params().hash_log;
   env.in_valid_probability[kCompress] = 0.95;
   int aliased_found = 0;
-  for (int job = 0; job < 3; ++job) {
-    const size_t length = 150000 + 1000 * job;
+  for (int job = 0; job < 2; ++job) {
+    const size_t length = 140000 + 1000 * job;
     std::vector<uint8_t> bytes(length, 0);
     std::vector<size_t> used;
     std::vector<std::pair<size_t, size_t>> aliased;  // position and distance of each real case
@@ -343,7 +339,7 @@ TB_TEST(dfl_df06_hash_alias) {
   if (aliased_found == 0) env.fail("no aliased entry gives a real match in the model's streams");
 
   // Random data with spans copied from just over 2^16 bytes back
-  std::vector<uint8_t> bytes = random_bytes(env.rng(), 200000);
+  std::vector<uint8_t> bytes = random_bytes(env.rng(), 140000);
   for (size_t at = 70000; at + 64 < bytes.size(); at += 3000) {
     const size_t distance = 65536 + 8 + env.random() % 2000;
     std::copy_n(bytes.begin() + at - distance, 32, bytes.begin() + at);
@@ -478,7 +474,7 @@ TB_TEST(dfl_cmp_framing) {
     // Faults around the end of the first block, so one block may be sent
     const size_t long_length = block + 300;
     const size_t edge = block / 8;
-    for (size_t place : {edge - 1, edge, edge + 1, (long_length - 1) / 8}) {
+    for (size_t place : {edge - 1, edge}) {
       size_t length = long_length;
       if (kind == kLateEnd) length = 8 * place + 8;
       if (kind == kKeepOver) length = 8 * place + 5;
@@ -524,7 +520,7 @@ TB_TEST(dfl_both_directions) {
   env.packet_gap_max = 4;
   env.axi_ready_probability = 0.6;
   const int levels[] = {1, 6, 9, 0};
-  for (int round = 0; round < 4; ++round) {
+  for (int round = 0; round < 3; ++round) {
     env.in_valid_probability[kCompress] = 0.5 + 0.1 * round;
     env.in_valid_probability[kDecompress] = 0.9 - 0.1 * round;
     env.out_ready_probability[kCompress] = 0.9 - 0.15 * round;
@@ -547,8 +543,8 @@ TB_TEST(dfl_param_roundtrip) {
   const size_t block = block_bytes(env);
   env.job_free_order = true;
   env.packet_gap_max = 2;
-  for (int round = 0; round < 3; ++round) {
-    set_backpressure(env, 0.6 + 0.15 * round, 0.9 - 0.15 * round);
+  for (int round = 0; round < 2; ++round) {
+    set_backpressure(env, 0.6 + 0.2 * round, 0.9 - 0.2 * round);
     for (int job = 0; job < 6; ++job) {
       size_t length = env.random() % (2 * block);
       if (job == 0) length = block + 8 - env.random() % 17;

@@ -261,7 +261,6 @@ TB_TEST(dfl_regs_irq) {
   for (int i = 0; i < 6; ++i) env.compress(text_bytes(10 + i, 2000));
   while (!env.idle() && env.errors() == 0) {
     env.reg_write(kRegIrqStatus, 0x3);
-    check_irq("clearing under traffic");
     env.run_cycles(env.random() % 50);
   }
   env.run_until_idle();

@@ -45,24 +45,21 @@ void report_rate(Env& env, const char* name, const JobRecord& record, bool enfor
 
 }  // namespace
 
+// Throughput and compressed size come from one run of the text corpus
 TB_TEST(dfl_perf_deflate_text) {
-  const JobRecord& record = run_alone(env, text_bytes(kTextSeed, kPerfBytes));
-  report_rate(env, "compress, text corpus", record, true);
-}
-
-TB_TEST(dfl_perf_deflate_random) {
-  const JobRecord& record = run_alone(env, random_bytes(env.rng(), kPerfBytes));
-  report_rate(env, "compress, random data", record, true);
-}
-
-TB_TEST(dfl_perf_deflate_ratio) {
   const std::vector<uint8_t> input = text_bytes(kTextSeed, kPerfBytes);
   const JobRecord& record = run_alone(env, input);
+  report_rate(env, "compress, text corpus", record, true);
   const size_t zlib_size = zlib_deflate(input, 1).size();
   const double ratio = static_cast<double>(record.out.size()) / static_cast<double>(zlib_size);
   std::printf("compressed size, text corpus: %zu bytes against %zu for zlib level 1, ratio %.3f, target %.2f\n",
               record.out.size(), zlib_size, ratio, kRatioTarget);
   if (ratio > kRatioTarget) env.fail("compressed size ratio %.3f above the target of %.2f", ratio, kRatioTarget);
+}
+
+TB_TEST(dfl_perf_deflate_random) {
+  const JobRecord& record = run_alone(env, random_bytes(env.rng(), kPerfBytes));
+  report_rate(env, "compress, random data", record, true);
 }
 
 // Bytes from 128 values with no repeat of 4 are sent as literal-only dynamic

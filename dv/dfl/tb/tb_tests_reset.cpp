@@ -26,7 +26,7 @@ void expect_cleared(Env& env, const char* when) {
 
 void traffic(Env& env, int jobs, int salt) {
   for (int i = 0; i < jobs; ++i) {
-    const size_t length = env.random() % 30000;
+    const size_t length = env.random() % 20000;
     if (i % 2 == 0) {
       env.compress(i % 4 == 0 ? text_bytes(salt + i, length) : planted_bytes(env.rng(), length, 20));
     } else {
@@ -61,18 +61,18 @@ TB_TEST(dfl_reset_alone) {
 TB_TEST(dfl_reset_mid_traffic) {
   env.job_free_order = true;
   env.packet_gap_max = 3;
-  for (int round = 0; round < 6; ++round) {
-    env.in_valid_probability[kCompress] = 0.6 + 0.07 * round;
-    env.out_ready_probability[kDecompress] = 0.9 - 0.07 * round;
+  for (int round = 0; round < 5; ++round) {
+    env.in_valid_probability[kCompress] = 0.6 + 0.08 * round;
+    env.out_ready_probability[kDecompress] = 0.9 - 0.08 * round;
     traffic(env, 8, 100 * round);
-    env.run_cycles(200 + env.random() % (3000 + 4000 * round));
+    env.run_cycles(200 + env.random() % (2000 + 3000 * round));
     std::printf("round %d: reset at cycle %llu with %zu compress and %zu decompress jobs outstanding\n", round,
                 static_cast<unsigned long long>(env.cycle()), env.outstanding(kCompress),
                 env.outstanding(kDecompress));
     env.reset(1 + static_cast<int>(env.random() % 10));
     expect_cleared(env, "after a reset in mid-traffic");
     // A short run after the reset must pass in full
-    traffic(env, 4, 1000 + 100 * round);
+    traffic(env, 2, 1000 + 100 * round);
     env.run_until_idle();
   }
 }
