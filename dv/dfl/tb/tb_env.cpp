@@ -168,6 +168,8 @@ void Env::reset(int cycles, bool wait, const std::function<void()>& before_relea
   axi_ops_.clear();
   axi_busy_ = aw_pending_ = w_pending_ = b_pending_ = ar_pending_ = r_pending_ = false;
   last_rvalid_ = last_bvalid_ = false;
+  last_aw_fire_ = last_w_fire_ = last_ar_fire_ = false;
+  read_channel_up_ = false;
   poll_next_ = 0;
 
   for (int i = 0; i < cycles; ++i) step();
@@ -455,6 +457,20 @@ void Env::check_stable_outputs() {
   if (last_rvalid_ && !last_rready_ && (!rvalid || top_->s_axil_rdata != last_rdata_)) {
     fail("rvalid dropped or rdata changed before the read data was taken");
   }
+
+  // Register timing of section 8
+  const bool aw_fire = top_->s_axil_awvalid && top_->s_axil_awready;
+  const bool w_fire = top_->s_axil_wvalid && top_->s_axil_wready;
+  const bool ar_fire = top_->s_axil_arvalid && top_->s_axil_arready;
+  if (aw_fire && last_aw_fire_) fail("write address taken in two cycles in a row");
+  if (w_fire && last_w_fire_) fail("write data taken in two cycles in a row");
+  if (last_ar_fire_ && !rvalid) fail("read data not valid in the cycle after the read address was taken");
+  // The block may stay unready for some cycles after the synchronizer releases
+  if (top_->s_axil_arready) read_channel_up_ = true;
+  if (read_channel_up_ && !rvalid && !top_->s_axil_arready) fail("arready low while the read data channel is free");
+  last_aw_fire_ = aw_fire;
+  last_w_fire_ = w_fire;
+  last_ar_fire_ = ar_fire;
   if (last_bvalid_ && !last_bready_ && !top_->s_axil_bvalid) fail("bvalid dropped before the response was taken");
   last_rvalid_ = rvalid;
   last_rready_ = top_->s_axil_rready != 0;

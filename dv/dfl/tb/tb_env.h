@@ -256,6 +256,10 @@ class Env {
   uint32_t last_rdata_ = 0;
   bool last_bvalid_ = false;
   bool last_bready_ = false;
+  bool last_aw_fire_ = false;
+  bool last_w_fire_ = false;
+  bool last_ar_fire_ = false;
+  bool read_channel_up_ = false;
 };
 
 // ============================================================================
