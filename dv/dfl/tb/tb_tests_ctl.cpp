@@ -378,10 +378,6 @@ TB_TEST(dfl_regs_credit) {
   if (env.completions_checked != 24) env.fail("%d completions read, 24 jobs", env.completions_checked);
 }
 
-}  // namespace tb
-
-namespace tb {
-
 // ============================================================================
 // Read and write of one register in one cycle
 // ============================================================================
