@@ -185,7 +185,9 @@ TB_TEST(dfl_regs_enables) {
     const std::vector<uint8_t> plain = text_bytes(300 + i, 2000);
     env.decompress(zlib_deflate(plain, 6), 2000);
   }
-  env.run_until([&env] { return env.outstanding(kDecompress) == 0; }, 400000);
+  if (!env.run_until([&env] { return env.outstanding(kDecompress) == 0; }, 400000)) {
+    env.fail("decompress jobs did not finish while the compress queue was full");
+  }
   env.run_cycles(500);
   uint32_t status = env.reg_read(kRegStatus);
   if (status_field(status, 16, 4) != 8 || status_field(status, 1, 1) != 0) {
@@ -213,6 +215,20 @@ TB_TEST(dfl_regs_enables) {
   env.run_until_idle();
   status = env.reg_read(kRegStatus);
   if (status != 0x1) env.fail("STATUS 0x%08x after the queues drained", status);
+
+  // A job that has started runs to its end when its enable is cleared, and
+  // the next one waits
+  const int running = env.compress(text_bytes(500, 40000));
+  const int waiting = env.compress(text_bytes(501, 1000));
+  env.run_until([&env, running] { return env.job(running).first_in_cycle != 0; }, 10000);
+  env.reg_write(kRegCtrl, 0x2);
+  if (!env.run_until([&env, running] { return env.job(running).cpl_done; }, 200000)) {
+    env.fail("a started job did not finish after CMP_EN was cleared");
+  }
+  env.run_cycles(2000);
+  if (env.job(waiting).first_in_cycle != 0) env.fail("a queued job started while CMP_EN was clear");
+  env.reg_write(kRegCtrl, 0x3);
+  env.run_until_idle();
 }
 
 // ============================================================================
@@ -320,7 +336,9 @@ TB_TEST(dfl_regs_cpl_pop) {
   env.compress(text_bytes(1, 1000));
   env.decompress(zlib_deflate(text_bytes(2, 3000), 6), 3000);
   env.compress({});
-  env.run_until([&env] { return status_field(env.reg_read(kRegStatus), 8, 5) == 3; }, 200000);
+  if (!env.run_until([&env] { return status_field(env.reg_read(kRegStatus), 8, 5) == 3; }, 200000)) {
+    env.fail("CPL_COUNT did not reach 3");
+  }
   env.run_cycles(20);
 
   // Reads of CPL0 to CPL2 leave the head in place
@@ -360,7 +378,9 @@ TB_TEST(dfl_regs_credit) {
     }
   }
   env.run_until([&env] { return env.job_accepts[0] + env.job_accepts[1] >= 16; }, 400000);
-  env.run_until([&env] { return status_field(env.reg_read(kRegStatus), 8, 5) == 16; }, 400000);
+  if (!env.run_until([&env] { return status_field(env.reg_read(kRegStatus), 8, 5) == 16; }, 400000)) {
+    env.fail("CPL_COUNT did not reach 16");
+  }
   const uint64_t accepted = env.job_accepts[0] + env.job_accepts[1];
   env.run_cycles(3000);
   const uint64_t later = env.job_accepts[0] + env.job_accepts[1];
