@@ -62,6 +62,8 @@ module ade_dfl_match_in
   slot_kind_e                   push_kind;
   slot_t                        push_slot;
 
+  logic                         job_take_q;
+
   logic                         done_q;
   status_e                      status_q;
   logic       [      LEN_W-1:0] in_bytes_q;
@@ -194,10 +196,12 @@ module ade_dfl_match_in
   // CRC and done
   // ==========================================================================
 
+  // The clear waits a cycle to keep the job port off the CRC's byte chain.
+  // The first beat of a job comes no earlier than that clear.
   ade_dfl_crc u_crc (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(job_take),
+      .clear(job_take_q),
       .valid(push && (ok_more || ok_last)),
       .data (deflate_in_tdata),
       .count(keep_count),
@@ -206,11 +210,13 @@ module ade_dfl_match_in
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      job_take_q <= 1'b0;
       done_q     <= 1'b0;
       status_q   <= ST_OK;
       in_bytes_q <= '0;
     end else begin
-      done_q <= take && deflate_in_tlast;
+      job_take_q <= job_take;
+      done_q     <= take && deflate_in_tlast;
       if (take && deflate_in_tlast) begin
         status_q   <= (drain_q || fault) ? ST_FRAMING : ST_OK;
         in_bytes_q <= bytes_sum[LEN_W-1:0];

@@ -91,6 +91,8 @@ module ade_dfl_match_parse
   logic       [       7:0]                                   alias_fail_q;
   logic       [       3:0][RING_BANK_W-1:0]                  last_bank_addr_q;
   logic       [       7:0]                                   probe_pending;
+  logic       [       7:0]                                   lowest_plain;
+  logic       [       7:0]                                   probe_useful;
   logic       [       7:0]                                   probe_next;
   logic       [       3:0][RING_BANK_W-1:0]                  probe_bank_addr;
   logic       [       4:0]                                   probe_ring;
@@ -199,9 +201,14 @@ module ade_dfl_match_parse
   // through the parser's own port, one per cycle, and a candidate whose
   // source bytes differ is dropped. The last cycle reads the parser's
   // previous address again, so the match in pp finds its data unchanged.
-  assign probe_pending = ps_alias_q & ~probe_done_q;
-  assign probe_next    = probe_pending & (~probe_pending + 8'd1);
-  assign parse_hold    = (probe_pending != '0) || (probe_q != '0);
+  // With no match in pp every position of the window is allowed, so only the
+  // aliases below the lowest other candidate can change the choice.
+  assign lowest_plain = (ps_qual_q & ~ps_alias_q) & (~(ps_qual_q & ~ps_alias_q) + 8'd1);
+  assign probe_useful  = (pp_busy_q || (pp_start_q != '0)) && !ps_slot_q.blk_first ?
+                         8'hFF : lowest_plain - 8'd1;
+  assign probe_pending = ps_alias_q & ~probe_done_q & probe_useful;
+  assign probe_next = probe_pending & (~probe_pending + 8'd1);
+  assign parse_hold = (probe_pending != '0) || (probe_q != '0);
 
   always_comb begin
     probe_bank_addr = ((probe_pending == '0) && (probe_q != '0)) ? last_bank_addr_q : '0;

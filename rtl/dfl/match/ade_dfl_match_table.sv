@@ -48,17 +48,25 @@ module ade_dfl_match_table
   logic       [HASH_BANKS-1:0][              31:0] s4_word_q;
 
   logic       [HASH_BANKS-1:0]                     bank_hit;
+
+  slot_kind_e                                      s5_kind_q;
+  slot_t                                           s5_slot_q;
+  logic       [          63:0]                     s5_data_q;
+  logic       [HASH_BANKS-1:0]                     s5_hit_q;
+  logic       [HASH_BANKS-1:0][               2:0] s5_sel_q;
+  logic       [HASH_BANKS-1:0][         LEN_W-1:0] s5_stored_q;
+
   logic       [HASH_BANKS-1:0][         LEN_W-1:0] bank_dist;
   logic       [           7:0]                     position_hit;
   logic       [           7:0][         LEN_W-1:0] position_dist;
   logic       [           7:0][               3:0] position_ref_cap;
 
-  slot_kind_e                                      s5_kind_q;
-  slot_t                                           s5_slot_q;
-  logic       [          63:0]                     s5_data_q;
-  logic       [           7:0]                     s5_hit_q;
-  logic       [           7:0][         LEN_W-1:0] s5_dist_q;
-  logic       [           7:0][               3:0] s5_ref_cap_q;
+  slot_kind_e                                      s6_kind_q;
+  slot_t                                           s6_slot_q;
+  logic       [          63:0]                     s6_data_q;
+  logic       [           7:0]                     s6_hit_q;
+  logic       [           7:0][         LEN_W-1:0] s6_dist_q;
+  logic       [           7:0][               3:0] s6_ref_cap_q;
 
   logic       [           7:0]                     position_qual;
   logic       [           7:0]                     position_alias;
@@ -139,22 +147,12 @@ module ade_dfl_match_table
   // Entry compare
   // ==========================================================================
 
+  // The compare and the distance take a stage each, behind the RAM's read
+  // row select.
   always_comb begin
-    position_hit     = '0;
-    position_dist    = '0;
-    position_ref_cap = '0;
     for (int bank = 0; bank < HASH_BANKS; bank++) begin
       bank_hit[bank] = s4_req_q[bank] && s4_hit_valid_q[bank] &&
                        (table_rd_data[bank][31:0] == s4_word_q[bank]);
-      bank_dist[bank] = {s4_slot_q.pos[LEN_W-1:3], s4_sel_q[bank]} -
-                        table_rd_data[bank][ENTRY_W-1:32];
-      if (bank_hit[bank]) begin
-        position_hit[s4_sel_q[bank]] = 1'b1;
-        position_dist[s4_sel_q[bank]] = bank_dist[bank];
-        // The source position p - d is the stored position.
-        position_ref_cap[s4_sel_q[bank]] =
-            (table_rd_data[bank][ENTRY_W-1:35] == '0) ? {1'b0, table_rd_data[bank][34:32]} : 4'd8;
-      end
     end
   end
 
@@ -164,16 +162,53 @@ module ade_dfl_match_table
       s5_hit_q  <= '0;
     end else if (step) begin
       s5_kind_q <= s4_kind_q;
-      s5_hit_q  <= (s4_kind_q == SLOT_WINDOW) ? position_hit : '0;
+      s5_hit_q  <= (s4_kind_q == SLOT_WINDOW) ? bank_hit : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step) begin
-      s5_slot_q    <= s4_slot_q;
-      s5_data_q    <= s4_data_q;
-      s5_dist_q    <= position_dist;
-      s5_ref_cap_q <= position_ref_cap;
+      s5_slot_q <= s4_slot_q;
+      s5_data_q <= s4_data_q;
+      s5_sel_q  <= s4_sel_q;
+      for (int bank = 0; bank < HASH_BANKS; bank++) begin
+        s5_stored_q[bank] <= table_rd_data[bank][ENTRY_W-1:32];
+      end
+    end
+  end
+
+  always_comb begin
+    position_hit     = '0;
+    position_dist    = '0;
+    position_ref_cap = '0;
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      bank_dist[bank] = {s5_slot_q.pos[LEN_W-1:3], s5_sel_q[bank]} - s5_stored_q[bank];
+      if (s5_hit_q[bank]) begin
+        position_hit[s5_sel_q[bank]] = 1'b1;
+        position_dist[s5_sel_q[bank]] = bank_dist[bank];
+        // The source position p - d is the stored position.
+        position_ref_cap[s5_sel_q[bank]] =
+            (s5_stored_q[bank][LEN_W-1:3] == '0) ? {1'b0, s5_stored_q[bank][2:0]} : 4'd8;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_kind_q <= SLOT_NONE;
+      s6_hit_q  <= '0;
+    end else if (step) begin
+      s6_kind_q <= s5_kind_q;
+      s6_hit_q  <= position_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      s6_slot_q    <= s5_slot_q;
+      s6_data_q    <= s5_data_q;
+      s6_dist_q    <= position_dist;
+      s6_ref_cap_q <= position_ref_cap;
     end
   end
 
@@ -192,12 +227,12 @@ module ade_dfl_match_table
   // holds the ring words whose index is j modulo 4.
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      position_alias[i] = s5_hit_q[i] && (s5_dist_q[i][LEN_W-1:16] != '0) &&
-                          (s5_dist_q[i][15:0] != '0) && (s5_dist_q[i][15:0] <= 16'(DIST_MAX));
-      position_qual[i] = (s5_hit_q[i] && (s5_dist_q[i] <= LEN_W'(DIST_MAX))) || position_alias[i];
-      position_ref_cap_final[i] = position_alias[i] ? 4'd8 : s5_ref_cap_q[i];
-      view_base[i] = {s5_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
-                     s5_dist_q[i][DEF_WINDOW_LOG-1:0];
+      position_alias[i] = s6_hit_q[i] && (s6_dist_q[i][LEN_W-1:16] != '0) &&
+                          (s6_dist_q[i][15:0] != '0) && (s6_dist_q[i][15:0] <= 16'(DIST_MAX));
+      position_qual[i] = (s6_hit_q[i] && (s6_dist_q[i] <= LEN_W'(DIST_MAX))) || position_alias[i];
+      position_ref_cap_final[i] = position_alias[i] ? 4'd8 : s6_ref_cap_q[i];
+      view_base[i] = {s6_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
+                     s6_dist_q[i][DEF_WINDOW_LOG-1:0];
       view_word[i] = view_base[i][DEF_WINDOW_LOG-1:3];
     end
   end
@@ -205,12 +240,12 @@ module ade_dfl_match_table
 
   // The slot behind the one entering the parser holds the bytes that the
   // last positions of a window need for the alias check.
-  assign ps_next_bytes = s5_data_q[23:0];
+  assign ps_next_bytes = s6_data_q[23:0];
 
   // View byte k sits at 8w - 8 + k and may join a match only inside the block.
   always_comb begin
     for (int k = 0; k < 24; k++) begin
-      window_limit[k] = (k < 32'(s5_slot_q.left) + 8);
+      window_limit[k] = (k < 32'(s6_slot_q.left) + 8);
     end
   end
 
@@ -220,7 +255,7 @@ module ade_dfl_match_table
       ps_qual_q  <= '0;
       ps_alias_q <= '0;
     end else if (step) begin
-      ps_kind_q  <= s5_kind_q;
+      ps_kind_q  <= s6_kind_q;
       ps_qual_q  <= position_qual;
       ps_alias_q <= position_alias;
     end
@@ -228,12 +263,12 @@ module ade_dfl_match_table
 
   always_ff @(posedge clk) begin
     if (step) begin
-      ps_slot_q    <= s5_slot_q;
-      ps_data_q    <= s5_data_q;
+      ps_slot_q    <= s6_slot_q;
+      ps_data_q    <= s6_data_q;
       ps_ref_cap_q <= position_ref_cap_final;
       ps_limit_q   <= window_limit;
       for (int i = 0; i < 8; i++) begin
-        ps_dist_q[i] <= s5_dist_q[i][DIST_W-1:0];
+        ps_dist_q[i] <= s6_dist_q[i][DIST_W-1:0];
         ps_ring_q[i] <= view_base[i][4:0];
         for (int bank = 0; bank < 4; bank++) begin
           ps_bank_addr_q[i][bank] <= view_word[i][RING_WORD_W-1:2] +
