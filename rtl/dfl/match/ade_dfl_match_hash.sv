@@ -49,7 +49,9 @@ module ade_dfl_match_hash
   slot_t                                       s1_slot_q;
   logic       [          87:0]                 s1_bytes_q;
   logic       [           7:0]                 s1_elig_q;
-  logic       [           7:0][          31:0] s1_prod_low_q;
+  logic       [           7:0][          23:0] s1_prod_low_q;
+  logic       [           7:0][          23:0] s1_prod_mid_q;
+  logic       [           7:0][           8:0] s1_low_carry;
   logic       [           7:0][          15:0] s1_prod_cross_a_q;
   logic       [           7:0][          15:0] s1_prod_cross_b_q;
   logic       [           7:0][          15:0] s1_hash_high;
@@ -148,7 +150,8 @@ module ade_dfl_match_hash
       s1_bytes_q <= form_bytes;
       s1_elig_q  <= form_elig;
       for (int i = 0; i < 8; i++) begin
-        s1_prod_low_q[i]     <= 32'(form_bytes[8*i+:16]) * 32'(HASH_MULT[15:0]);
+        s1_prod_low_q[i]     <= 24'(form_bytes[8*i+:8]) * 24'(HASH_MULT[15:0]);
+        s1_prod_mid_q[i]     <= 24'(form_bytes[8*i+8+:8]) * 24'(HASH_MULT[15:0]);
         s1_prod_cross_a_q[i] <= 16'(form_bytes[8*i+16+:16] * HASH_MULT[15:0]);
         s1_prod_cross_b_q[i] <= 16'(form_bytes[8*i+:16] * HASH_MULT[31:16]);
       end
@@ -159,9 +162,13 @@ module ade_dfl_match_hash
   // Hash
   // ==========================================================================
 
+  // The low 16 x 16 product comes as two 8 x 16 products, and only the carry
+  // of their low bytes reaches the upper half.
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      s1_hash_high[i] = s1_prod_low_q[i][31:16] + s1_prod_cross_a_q[i] + s1_prod_cross_b_q[i];
+      s1_low_carry[i] = 9'(s1_prod_low_q[i][15:8]) + 9'(s1_prod_mid_q[i][7:0]);
+      s1_hash_high[i] = s1_prod_mid_q[i][23:8] + 16'(s1_prod_low_q[i][23:16]) +
+                        16'(s1_low_carry[i][8]) + s1_prod_cross_a_q[i] + s1_prod_cross_b_q[i];
     end
   end
 

@@ -64,6 +64,18 @@ module ade_dfl_match_in
 
   logic                         job_take_q;
 
+  logic                         crc_valid_q;
+
+  logic       [           63:0] crc_data_q;
+
+  logic       [            3:0] crc_count_q;
+
+  logic                         end_q;
+
+  status_e                      end_status_q;
+
+  logic       [      LEN_W-1:0] end_bytes_q;
+
   logic                         done_q;
   status_e                      status_q;
   logic       [      LEN_W-1:0] in_bytes_q;
@@ -196,30 +208,51 @@ module ade_dfl_match_in
   // CRC and done
   // ==========================================================================
 
-  // The clear waits a cycle to keep the job port off the CRC's byte chain.
-  // The first beat of a job comes no earlier than that clear.
+  // The CRC takes each beat a cycle after the port, so that neither the
+  // port nor the job handshake drives its byte chain.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_valid_q <= 1'b0;
+    end else begin
+      crc_valid_q <= push && (ok_more || ok_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    crc_data_q  <= deflate_in_tdata;
+    crc_count_q <= keep_count;
+  end
+
   ade_dfl_crc u_crc (
       .clk  (clk),
       .rst_n(rst_n),
       .clear(job_take_q),
-      .valid(push && (ok_more || ok_last)),
-      .data (deflate_in_tdata),
-      .count(keep_count),
+      .valid(crc_valid_q),
+      .data (crc_data_q),
+      .count(crc_count_q),
       .crc  (match_ctl_crc)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_take_q <= 1'b0;
-      done_q     <= 1'b0;
-      status_q   <= ST_OK;
-      in_bytes_q <= '0;
+      job_take_q   <= 1'b0;
+      end_q        <= 1'b0;
+      end_status_q <= ST_OK;
+      end_bytes_q  <= '0;
+      done_q       <= 1'b0;
+      status_q     <= ST_OK;
+      in_bytes_q   <= '0;
     end else begin
       job_take_q <= job_take;
-      done_q     <= take && deflate_in_tlast;
+      end_q      <= take && deflate_in_tlast;
+      done_q     <= end_q;
       if (take && deflate_in_tlast) begin
-        status_q   <= (drain_q || fault) ? ST_FRAMING : ST_OK;
-        in_bytes_q <= bytes_sum[LEN_W-1:0];
+        end_status_q <= (drain_q || fault) ? ST_FRAMING : ST_OK;
+        end_bytes_q  <= bytes_sum[LEN_W-1:0];
+      end
+      if (end_q) begin
+        status_q   <= end_status_q;
+        in_bytes_q <= end_bytes_q;
       end
     end
   end

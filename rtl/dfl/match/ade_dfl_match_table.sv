@@ -33,47 +33,52 @@ module ade_dfl_match_table
 
   localparam int TABLE_DEPTH = 1 << HASH_IDX_W;
 
-  logic       [HASH_BANKS-1:0]                     table_access;
-  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0] table_wr_data;
-  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0] table_rd_data;
-  logic       [HASH_BANKS-1:0][   TABLE_DEPTH-1:0] entry_valid_q;
-  logic                                            s3_window;
+  logic       [HASH_BANKS-1:0]                                      table_access;
+  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0]                  table_wr_data;
+  logic       [HASH_BANKS-1:0][       ENTRY_W-1:0]                  table_rd_data;
+  logic       [HASH_BANKS-1:0][   TABLE_DEPTH-1:0]                  entry_valid_q;
+  logic                                                             s3_window;
 
-  slot_kind_e                                      s4_kind_q;
-  slot_t                                           s4_slot_q;
-  logic       [          63:0]                     s4_data_q;
-  logic       [HASH_BANKS-1:0]                     s4_req_q;
-  logic       [HASH_BANKS-1:0]                     s4_hit_valid_q;
-  logic       [HASH_BANKS-1:0][               2:0] s4_sel_q;
-  logic       [HASH_BANKS-1:0][              31:0] s4_word_q;
+  slot_kind_e                                                       s4_kind_q;
+  slot_t                                                            s4_slot_q;
+  logic       [          63:0]                                      s4_data_q;
+  logic       [HASH_BANKS-1:0]                                      s4_req_q;
+  logic       [HASH_BANKS-1:0]                                      s4_hit_valid_q;
+  logic       [HASH_BANKS-1:0][               2:0]                  s4_sel_q;
+  logic       [HASH_BANKS-1:0][              31:0]                  s4_word_q;
 
-  logic       [HASH_BANKS-1:0]                     bank_hit;
+  logic       [HASH_BANKS-1:0]                                      bank_hit;
 
-  slot_kind_e                                      s5_kind_q;
-  slot_t                                           s5_slot_q;
-  logic       [          63:0]                     s5_data_q;
-  logic       [HASH_BANKS-1:0]                     s5_hit_q;
-  logic       [HASH_BANKS-1:0][               2:0] s5_sel_q;
-  logic       [HASH_BANKS-1:0][         LEN_W-1:0] s5_stored_q;
+  slot_kind_e                                                       s5_kind_q;
+  slot_t                                                            s5_slot_q;
+  logic       [          63:0]                                      s5_data_q;
+  logic       [HASH_BANKS-1:0]                                      s5_hit_q;
+  logic       [HASH_BANKS-1:0][               2:0]                  s5_sel_q;
+  logic       [HASH_BANKS-1:0][         LEN_W-1:0]                  s5_stored_q;
 
-  logic       [HASH_BANKS-1:0][         LEN_W-1:0] bank_dist;
-  logic       [           7:0]                     position_hit;
-  logic       [           7:0][         LEN_W-1:0] position_dist;
-  logic       [           7:0][               3:0] position_ref_cap;
+  logic       [HASH_BANKS-1:0][         LEN_W-1:0]                  bank_dist;
+  logic       [HASH_BANKS-1:0][               3:0]                  bank_ref_cap;
 
-  slot_kind_e                                      s6_kind_q;
-  slot_t                                           s6_slot_q;
-  logic       [          63:0]                     s6_data_q;
-  logic       [           7:0]                     s6_hit_q;
-  logic       [           7:0][         LEN_W-1:0] s6_dist_q;
-  logic       [           7:0][               3:0] s6_ref_cap_q;
+  slot_kind_e                                                       s6_kind_q;
+  slot_t                                                            s6_slot_q;
+  logic       [          63:0]                                      s6_data_q;
+  logic       [HASH_BANKS-1:0]                                      s6_hit_q;
+  logic       [HASH_BANKS-1:0][               2:0]                  s6_sel_q;
+  logic       [HASH_BANKS-1:0][         LEN_W-1:0]                  s6_dist_q;
+  logic       [HASH_BANKS-1:0][               3:0]                  s6_ref_cap_q;
 
-  logic       [           7:0]                     position_qual;
-  logic       [           7:0]                     position_alias;
-  logic       [           7:0][               3:0] position_ref_cap_final;
-  logic       [           7:0][DEF_WINDOW_LOG-1:0] view_base;
-  logic       [           7:0][   RING_WORD_W-1:0] view_word;
-  logic       [          23:0]                     window_limit;
+  logic       [HASH_BANKS-1:0]                                      bank_qual;
+  logic       [HASH_BANKS-1:0]                                      bank_alias;
+  logic       [HASH_BANKS-1:0][DEF_WINDOW_LOG-1:0]                  view_base;
+  logic       [HASH_BANKS-1:0][   RING_WORD_W-1:0]                  view_word;
+  logic       [HASH_BANKS-1:0][               3:0][RING_BANK_W-1:0] view_bank_addr;
+  logic       [           7:0]                                      position_qual;
+  logic       [           7:0]                                      position_alias;
+  logic       [           7:0][        DIST_W-1:0]                  position_dist;
+  logic       [           7:0][               3:0]                  position_ref_cap;
+  logic       [           7:0][               4:0]                  position_ring;
+  logic       [           7:0][               3:0][RING_BANK_W-1:0] position_bank_addr;
+  logic       [          23:0]                                      window_limit;
 
   // ==========================================================================
   // Table banks
@@ -178,18 +183,11 @@ module ade_dfl_match_table
   end
 
   always_comb begin
-    position_hit     = '0;
-    position_dist    = '0;
-    position_ref_cap = '0;
     for (int bank = 0; bank < HASH_BANKS; bank++) begin
       bank_dist[bank] = {s5_slot_q.pos[LEN_W-1:3], s5_sel_q[bank]} - s5_stored_q[bank];
-      if (s5_hit_q[bank]) begin
-        position_hit[s5_sel_q[bank]] = 1'b1;
-        position_dist[s5_sel_q[bank]] = bank_dist[bank];
-        // The source position p - d is the stored position.
-        position_ref_cap[s5_sel_q[bank]] =
-            (s5_stored_q[bank][LEN_W-1:3] == '0) ? {1'b0, s5_stored_q[bank][2:0]} : 4'd8;
-      end
+      // The source position p - d is the stored position.
+      bank_ref_cap[bank] = (s5_stored_q[bank][LEN_W-1:3] == '0) ?
+                           {1'b0, s5_stored_q[bank][2:0]} : 4'd8;
     end
   end
 
@@ -199,7 +197,7 @@ module ade_dfl_match_table
       s6_hit_q  <= '0;
     end else if (step) begin
       s6_kind_q <= s5_kind_q;
-      s6_hit_q  <= position_hit;
+      s6_hit_q  <= s5_hit_q;
     end
   end
 
@@ -207,8 +205,9 @@ module ade_dfl_match_table
     if (step) begin
       s6_slot_q    <= s5_slot_q;
       s6_data_q    <= s5_data_q;
-      s6_dist_q    <= position_dist;
-      s6_ref_cap_q <= position_ref_cap;
+      s6_sel_q     <= s5_sel_q;
+      s6_dist_q    <= bank_dist;
+      s6_ref_cap_q <= bank_ref_cap;
     end
   end
 
@@ -221,22 +220,51 @@ module ade_dfl_match_table
   // when the history at that distance holds the position's own 4 bytes, which
   // the parser checks before it uses the candidate. Every other candidate that
   // passes the distance limit has those bytes in the history already.
-
-  // The parser reads the 24 bytes at window bytes -8 to +15 shifted back by
-  // d, so every candidate of a window starts its view at 8w - 8 - d. Bank j
-  // holds the ring words whose index is j modulo 4.
   always_comb begin
-    for (int i = 0; i < 8; i++) begin
-      position_alias[i] = s6_hit_q[i] && (s6_dist_q[i][LEN_W-1:16] != '0) &&
-                          (s6_dist_q[i][15:0] != '0) && (s6_dist_q[i][15:0] <= 16'(DIST_MAX));
-      position_qual[i] = (s6_hit_q[i] && (s6_dist_q[i] <= LEN_W'(DIST_MAX))) || position_alias[i];
-      position_ref_cap_final[i] = position_alias[i] ? 4'd8 : s6_ref_cap_q[i];
-      view_base[i] = {s6_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
-                     s6_dist_q[i][DEF_WINDOW_LOG-1:0];
-      view_word[i] = view_base[i][DEF_WINDOW_LOG-1:3];
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      bank_alias[bank] = s6_hit_q[bank] && (s6_dist_q[bank][LEN_W-1:16] != '0) &&
+                         (s6_dist_q[bank][15:0] != '0) &&
+                         (s6_dist_q[bank][15:0] <= 16'(DIST_MAX));
+      bank_qual[bank] = (s6_hit_q[bank] && (s6_dist_q[bank] <= LEN_W'(DIST_MAX))) ||
+                        bank_alias[bank];
     end
   end
 
+  // The parser reads the 24 bytes at window bytes -8 to +15 shifted back by
+  // d, so every candidate of a window starts its view at 8w - 8 - d. Bank j
+  // of the ring holds the words whose index is j modulo 4.
+  always_comb begin
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      view_base[bank] = {s6_slot_q.ring, 3'b000} - DEF_WINDOW_LOG'(8) -
+                        s6_dist_q[bank][DEF_WINDOW_LOG-1:0];
+      view_word[bank] = view_base[bank][DEF_WINDOW_LOG-1:3];
+      for (int ring_bank = 0; ring_bank < 4; ring_bank++) begin
+        view_bank_addr[bank][ring_bank] = view_word[bank][RING_WORD_W-1:2] +
+                                          RING_BANK_W'(view_word[bank][1:0] > 2'(ring_bank));
+      end
+    end
+  end
+
+  // Table bank to window position, one-hot since every position asks for one
+  // bank at most
+  always_comb begin
+    position_qual      = '0;
+    position_alias     = '0;
+    position_dist      = '0;
+    position_ref_cap   = '0;
+    position_ring      = '0;
+    position_bank_addr = '0;
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      if (bank_qual[bank]) begin
+        position_qual[s6_sel_q[bank]]      = 1'b1;
+        position_alias[s6_sel_q[bank]]     = bank_alias[bank];
+        position_dist[s6_sel_q[bank]]      = s6_dist_q[bank][DIST_W-1:0];
+        position_ref_cap[s6_sel_q[bank]]   = bank_alias[bank] ? 4'd8 : s6_ref_cap_q[bank];
+        position_ring[s6_sel_q[bank]]      = view_base[bank][4:0];
+        position_bank_addr[s6_sel_q[bank]] = view_bank_addr[bank];
+      end
+    end
+  end
 
   // The slot behind the one entering the parser holds the bytes that the
   // last positions of a window need for the alias check.
@@ -263,18 +291,13 @@ module ade_dfl_match_table
 
   always_ff @(posedge clk) begin
     if (step) begin
-      ps_slot_q    <= s6_slot_q;
-      ps_data_q    <= s6_data_q;
-      ps_ref_cap_q <= position_ref_cap_final;
-      ps_limit_q   <= window_limit;
-      for (int i = 0; i < 8; i++) begin
-        ps_dist_q[i] <= s6_dist_q[i][DIST_W-1:0];
-        ps_ring_q[i] <= view_base[i][4:0];
-        for (int bank = 0; bank < 4; bank++) begin
-          ps_bank_addr_q[i][bank] <= view_word[i][RING_WORD_W-1:2] +
-                                     RING_BANK_W'(view_word[i][1:0] > 2'(bank));
-        end
-      end
+      ps_slot_q      <= s6_slot_q;
+      ps_data_q      <= s6_data_q;
+      ps_limit_q     <= window_limit;
+      ps_dist_q      <= position_dist;
+      ps_ref_cap_q   <= position_ref_cap;
+      ps_ring_q      <= position_ring;
+      ps_bank_addr_q <= position_bank_addr;
     end
   end
 
