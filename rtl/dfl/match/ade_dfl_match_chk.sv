@@ -27,12 +27,21 @@ module ade_dfl_match_chk
     input logic step,
     input logic out_free,
     input logic beat_valid,
-    input logic beat_ready
+    input logic beat_ready,
+    input logic parse_hold
 );
 
-  logic [3:0] open_jobs_q;
-  logic       job_take;
-  logic       job_end;
+  logic [          3:0] open_jobs_q;
+  logic                 job_take;
+  logic                 job_end;
+  logic                 blk_take;
+  logic [BLK_LEN_W+1:0] coded_q;
+  logic [BLK_LEN_W+1:0] literals_q;
+  logic [BLK_LEN_W+1:0] seq_literals_q;
+  logic [BLK_LEN_W+1:0] coded_sum;
+  logic [BLK_LEN_W+1:0] literals_sum;
+  logic [BLK_LEN_W+1:0] seq_literals_sum;
+  logic [          3:0] mask_count;
 
   // ==========================================================================
   // Handshakes
@@ -80,6 +89,10 @@ module ade_dfl_match_chk
 
   a_beat_taken_on_step :
   assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> step && beat_valid);
+
+  // A window holds at most 8 alias checks and one restore read.
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_hold [* 9] |=> !parse_hold);
 
   // ==========================================================================
   // Block buffer beats
@@ -131,6 +144,53 @@ module ade_dfl_match_chk
       open_jobs_q <= job_take ? open_jobs_q + 4'd1 : open_jobs_q - 4'd1;
     end
   end
+
+  // ==========================================================================
+  // Block contents
+  // ==========================================================================
+
+  // Every byte of a block is a literal or inside one match, and the literal
+  // runs of the sequences count the literal mask bits.
+  assign blk_take = match_blk_valid && match_blk_ready;
+
+  always_comb begin
+    mask_count = '0;
+    for (int i = 0; i < 8; i++) mask_count = mask_count + 4'(match_blk_beat.win_lit[i]);
+    coded_sum        = coded_q;
+    literals_sum     = literals_q;
+    seq_literals_sum = seq_literals_q;
+    if (match_blk_beat.win_valid) literals_sum = literals_sum + (BLK_LEN_W + 2)'(mask_count);
+    if (match_blk_beat.seq_valid) begin
+      coded_sum = coded_sum + (BLK_LEN_W + 2)'(match_blk_beat.seq.lit_len) +
+                  (BLK_LEN_W + 2)'(match_blk_beat.seq.match_len);
+      seq_literals_sum = seq_literals_sum + (BLK_LEN_W + 2)'(match_blk_beat.seq.lit_len);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coded_q        <= '0;
+      literals_q     <= '0;
+      seq_literals_q <= '0;
+    end else if (blk_take) begin
+      if (match_blk_beat.blk_end || match_blk_beat.abort) begin
+        coded_q        <= '0;
+        literals_q     <= '0;
+        seq_literals_q <= '0;
+      end else begin
+        coded_q        <= coded_sum;
+        literals_q     <= literals_sum;
+        seq_literals_q <= seq_literals_sum;
+      end
+    end
+  end
+
+  a_block_covered :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    blk_take && match_blk_beat.blk_end |->
+      (coded_sum == (BLK_LEN_W + 2)'(match_blk_beat.blk_bytes)) && (literals_sum == seq_literals_sum)
+  );
 
   a_job_end_owned :
   assert property (@(posedge clk) disable iff (!rst_n) job_end |-> (open_jobs_q != '0) || job_take);

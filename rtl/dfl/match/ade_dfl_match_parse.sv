@@ -53,8 +53,10 @@ module ade_dfl_match_parse
   logic                                                      pp_busy_q;
   logic       [       7:0]                                   pp_start_q;
   logic       [      15:0]                                   pp_from_q;
-  logic       [DIST_W-1:0]                                   pp_dist_q;
-  logic       [       3:0]                                   pp_ref_cap_q;
+  logic       [       7:0][     DIST_W-1:0]                  pp_dist_q;
+  logic       [       7:0][            3:0]                  pp_ref_cap_q;
+  logic       [DIST_W-1:0]                                   start_dist;
+  logic       [       3:0]                                   start_ref_cap;
   logic       [       4:0]                                   pp_ring_q;
   logic       [       4:0]                                   pp_cont_ring_q;
   logic       [       3:0][RING_BANK_W-1:0]                  pp_cont_bank_addr_q;
@@ -80,8 +82,6 @@ module ade_dfl_match_parse
   logic       [       3:0][RING_BANK_W-1:0]                  issue_cont_bank_addr;
   logic       [       4:0]                                   issue_ring;
   logic       [       3:0][RING_BANK_W-1:0]                  issue_bank_addr;
-  logic       [DIST_W-1:0]                                   issue_dist;
-  logic       [       3:0]                                   issue_ref_cap;
   logic       [      15:0]                                   issue_from;
 
   logic       [       7:0]                                   probe_done_q;
@@ -175,8 +175,6 @@ module ade_dfl_match_parse
   always_comb begin
     issue_ring           = continue_match ? pp_cont_ring_q : '0;
     issue_bank_addr      = continue_match ? pp_cont_bank_addr_q : '0;
-    issue_dist           = '0;
-    issue_ref_cap        = '0;
     issue_from           = continue_match ? 16'hFF00 : '0;
     issue_cont_ring      = continue_match ? cont_next_ring : '0;
     issue_cont_bank_addr = continue_match ? cont_next_bank_addr : '0;
@@ -184,8 +182,6 @@ module ade_dfl_match_parse
       if (select[i]) begin
         issue_ring           = issue_ring | ps_ring_q[i];
         issue_bank_addr      = issue_bank_addr | ps_bank_addr_q[i];
-        issue_dist           = issue_dist | ps_dist_q[i];
-        issue_ref_cap        = issue_ref_cap | ps_ref_cap_q[i];
         issue_from           = issue_from | (16'hFFFF << i);
         issue_cont_ring      = issue_cont_ring | cand_cont_ring[i];
         issue_cont_bank_addr = issue_cont_bank_addr | cand_cont_bank_addr[i];
@@ -259,7 +255,9 @@ module ade_dfl_match_parse
     if (step) last_bank_addr_q <= issue_bank_addr;
   end
 
-  assign parse_rd_en = (step && ps_window && (continue_match || (select != '0))) || parse_hold;
+  // The ring is read on every step of a window, so that the read enable does
+  // not wait for the candidate select. Data read without a match is not used.
+  assign parse_rd_en = (step && ps_window) || parse_hold;
   assign parse_rd_bank_addr = issue_bank_addr | probe_bank_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,8 +282,8 @@ module ade_dfl_match_parse
       pp_ring_q           <= issue_ring;
       pp_cont_ring_q      <= issue_cont_ring;
       pp_cont_bank_addr_q <= issue_cont_bank_addr;
-      pp_dist_q           <= issue_dist;
-      pp_ref_cap_q        <= issue_ref_cap;
+      pp_dist_q           <= ps_dist_q;
+      pp_ref_cap_q        <= ps_ref_cap_q;
     end
   end
 
@@ -293,10 +291,18 @@ module ade_dfl_match_parse
   // Window result
   // ==========================================================================
 
+  // The distance of the chosen candidate is picked here, a stage after the
+  // select, to keep it off the loop.
   always_comb begin
-    start_index = '0;
+    start_index   = '0;
+    start_dist    = '0;
+    start_ref_cap = '0;
     for (int i = 0; i < 8; i++) begin
-      if (pp_start_q[i]) start_index = 3'(i);
+      if (pp_start_q[i]) begin
+        start_index   = 3'(i);
+        start_dist    = start_dist | pp_dist_q[i];
+        start_ref_cap = start_ref_cap | pp_ref_cap_q[i];
+      end
     end
     for (int j = 0; j < 8; j++) begin
       back_equal[j] = view_equal[5'(start_index)+5'(7-j)];
@@ -326,8 +332,8 @@ module ade_dfl_match_parse
       ev_slot_q      <= pp_slot_q;
       ev_data_q      <= pp_data_q;
       ev_index_q     <= start_index;
-      ev_dist_q      <= pp_dist_q;
-      ev_ref_cap_q   <= pp_ref_cap_q;
+      ev_dist_q      <= start_dist;
+      ev_ref_cap_q   <= start_ref_cap;
       ev_back_q      <= back_equal;
       ev_end_index_q <= end_index;
     end
