@@ -32,7 +32,7 @@ module ade_dfl_enc_gen
     output enc_op_t op
 );
 
-  localparam int SEQ_ENTRY_W = 2 * BLK_LEN_W + BLK_LEN_W + DIST_W;
+  localparam int SEQ_ENTRY_W = 3 * BLK_LEN_W + DIST_W;
   localparam int CREDIT_W = 4;
 
   typedef enum logic [3:0] {
@@ -180,12 +180,8 @@ module ade_dfl_enc_gen
     end
   end
 
-  // The credits keep the FIFO from filling, so its ready is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_seqf;
-  assign unused_seqf = seqf_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // The credits keep the FIFO from filling, so only the checker reads its
+  // ready.
   ade_fifo #(
       .WIDTH(SEQ_ENTRY_W),
       .DEPTH(SEQ_FIFO_DEPTH)
