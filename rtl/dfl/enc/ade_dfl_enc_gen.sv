@@ -79,6 +79,7 @@ module ade_dfl_enc_gen
 
   // Sequence split
   logic                         seq_active_q;
+  logic                         seq_finish;
   logic       [  BLK_LEN_W-1:0] off_q;
   logic       [  BLK_LEN_W-1:0] lit_left_q;
   logic       [  BLK_LEN_W-1:0] match_left_q;
@@ -208,12 +209,13 @@ module ade_dfl_enc_gen
 
   // A sequence leaves as groups of four literals, the last group carrying the
   // first match piece, and then one piece per op. Pieces follow the split of
-  // 258-byte pieces with a rest from 3 to 258.
-  assign src_valid = seq_active_q || seqf_valid;
-  assign src_off = seq_active_q ? off_q : seqf_head.start;
-  assign src_lit = seq_active_q ? lit_left_q : seqf_head.lit_len;
-  assign src_match = seq_active_q ? match_left_q : seqf_head.match_len;
-  assign src_dist = seq_active_q ? dist_q : seqf_head.distance;
+  // 258-byte pieces with a rest from 3 to 258. The split works on registers,
+  // which are loaded from the FIFO as the previous sequence finishes.
+  assign src_valid = seq_active_q;
+  assign src_off = off_q;
+  assign src_lit = lit_left_q;
+  assign src_match = match_left_q;
+  assign src_dist = dist_q;
 
   assign group_last = (src_lit <= BLK_LEN_W'(4));
   assign lit_count = group_last ? 3'(src_lit) : 3'd4;
@@ -252,7 +254,6 @@ module ade_dfl_enc_gen
     word_issue = 1'b0;
     word_addr  = stored_word_q;
     step       = 1'b0;
-    seqf_pop   = 1'b0;
 
     case (state_q)
       GEN_ABORT: begin
@@ -297,7 +298,6 @@ module ade_dfl_enc_gen
         word_issue   = push && seq_new_word;
         word_addr    = need_nop ? first_word : seq_read_word;
         step         = push && !need_nop;
-        seqf_pop     = push && !need_nop && !seq_active_q;
       end
       GEN_EOB: begin
         op.kind     = OP_EOB;
@@ -317,11 +317,13 @@ module ade_dfl_enc_gen
       push       = 1'b0;
       word_issue = 1'b0;
       step       = 1'b0;
-      seqf_pop   = 1'b0;
     end
   end
 
-  assign op_valid = push;
+  assign seq_finish = step && group_last && (match_next == '0);
+  assign seqf_pop   = seqf_valid && (!seq_active_q || seq_finish);
+
+  assign op_valid   = push;
 
   // Word reads leave from flops, because the split logic above takes most
   // of the cycle.
@@ -347,7 +349,6 @@ module ade_dfl_enc_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= GEN_IDLE;
-      seq_active_q    <= 1'b0;
       seq_left_q      <= '0;
       fetched_valid_q <= 1'b0;
       fetched_q       <= '0;
@@ -412,24 +413,8 @@ module ade_dfl_enc_gen
           end
         end
         GEN_SEQ: begin
-          if (step) begin
-            if (!group_last) begin
-              seq_active_q <= 1'b1;
-              off_q        <= src_off + BLK_LEN_W'(4);
-              lit_left_q   <= src_lit - BLK_LEN_W'(4);
-              match_left_q <= src_match;
-              dist_q       <= src_dist;
-            end else if (match_next != '0) begin
-              seq_active_q <= 1'b1;
-              lit_left_q   <= '0;
-              match_left_q <= match_next;
-              dist_q       <= src_dist;
-            end else begin
-              seq_active_q <= 1'b0;
-              seq_left_q   <= seq_left_q - SEQ_CNT_W'(1);
-            end
-          end
-          if (!seq_active_q && !seqf_valid && (seq_left_q == '0)) state_q <= GEN_EOB;
+          if (seq_finish) seq_left_q <= seq_left_q - SEQ_CNT_W'(1);
+          if (seq_left_q == '0) state_q <= GEN_EOB;
         end
         GEN_EOB: begin
           if (push) state_q <= GEN_DONE;
@@ -442,6 +427,32 @@ module ade_dfl_enc_gen
         end
         default: state_q <= GEN_IDLE;
       endcase
+    end
+  end
+
+  // Sequence registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_active_q <= 1'b0;
+    end else if (seqf_pop) begin
+      seq_active_q <= 1'b1;
+    end else if (seq_finish) begin
+      seq_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seqf_pop) begin
+      off_q        <= seqf_head.start;
+      lit_left_q   <= seqf_head.lit_len;
+      match_left_q <= seqf_head.match_len;
+      dist_q       <= seqf_head.distance;
+    end else if (step && !group_last) begin
+      off_q      <= src_off + BLK_LEN_W'(4);
+      lit_left_q <= src_lit - BLK_LEN_W'(4);
+    end else if (step) begin
+      lit_left_q   <= '0;
+      match_left_q <= match_next;
     end
   end
 
