@@ -32,7 +32,6 @@ module ade_dfl_tree
 
   localparam int SYM_W = 9;
   localparam int DSYM_W = 5;
-  localparam int CSYM_W = 5;
   localparam int RLE_W = $clog2(LITLEN_SYMS + DIST_SYMS + 1);
   localparam int SIZE_W = 20;
   localparam int WALK_SYMS = LITLEN_SYMS + DIST_SYMS;
@@ -47,9 +46,7 @@ module ade_dfl_tree
     S_WALK_END,
     S_RLE_FLUSH,
     S_RLE_DRAIN,
-    S_CLEN_SCAN,
-    S_CLEN_BUILD,
-    S_CLEN_WALK,
+    S_CLEN,
     S_SUM,
     S_CHOOSE,
     S_FIXED,
@@ -108,19 +105,12 @@ module ade_dfl_tree
   logic      [     DSYM_W-1:0]            dist_top;
   logic                                   lit_walk;
   logic                                   dist_walk;
-  logic                                   clen_walk;
   logic                                   lit_code_valid;
   logic                                   dist_code_valid;
-  logic                                   clen_code_valid;
   logic      [            3:0]            lit_len;
   logic      [            3:0]            dist_len;
-  logic      [            2:0]            clen_len;
   logic      [           14:0]            lit_code;
   logic      [           14:0]            dist_code;
-  logic      [            6:0]            clen_code;
-  logic                                   clen_scan_valid_q;
-  logic      [     CSYM_W-1:0]            clen_scan_sym_q;
-  logic      [      RLE_W-1:0]            clen_scan_count_q;
 
   // Walk pipeline
   logic                                   walk1_valid_q;
@@ -154,20 +144,11 @@ module ade_dfl_tree
   logic      [            6:0]            rle_rd_extra;
 
   // Code-length code
-  logic                                   cwalk1_valid_q;
-  logic      [     CSYM_W-1:0]            cwalk1_sym_q;
-  logic                                   cwalk_mid_valid_q;
-  logic      [     CSYM_W-1:0]            cwalk_mid_sym_q;
-  logic                                   cwalk2_valid_q;
-  logic      [     CSYM_W-1:0]            cwalk2_sym_q;
-  logic      [            2:0]            clen_len_q        [CLEN_SYMS];
-  logic      [            6:0]            clen_code_q       [CLEN_SYMS];
-  logic      [     SIZE_W-1:0]            rle_bits_q;
-  logic      [      RLE_W-1:0]            cwalk2_count;
   logic      [            6:0]            run_code;
   logic      [            2:0]            run_len;
   logic      [            4:0]            hclen;
-  logic      [            4:0]            hclen_q;
+  logic      [     SIZE_W-1:0]            head_bits;
+  logic      [            2:0]            order_len;
 
   // Sizes and choice
   logic      [     SIZE_W-1:0]            dyn_head_q;
@@ -235,30 +216,6 @@ module ade_dfl_tree
     return reversed >> (4'd9 - len);
   endfunction
 
-  function automatic logic [4:0] clen_order(logic [4:0] index);
-    case (index)
-      5'd0:    return 5'd16;
-      5'd1:    return 5'd17;
-      5'd2:    return 5'd18;
-      5'd3:    return 5'd0;
-      5'd4:    return 5'd8;
-      5'd5:    return 5'd7;
-      5'd6:    return 5'd9;
-      5'd7:    return 5'd6;
-      5'd8:    return 5'd10;
-      5'd9:    return 5'd5;
-      5'd10:   return 5'd11;
-      5'd11:   return 5'd4;
-      5'd12:   return 5'd12;
-      5'd13:   return 5'd3;
-      5'd14:   return 5'd13;
-      5'd15:   return 5'd2;
-      5'd16:   return 5'd14;
-      5'd17:   return 5'd1;
-      default: return 5'd15;
-    endcase
-  endfunction
-
   function automatic logic [2:0] run_extra_bits(logic [4:0] sym);
     case (sym)
       5'd16:   return 3'd2;
@@ -321,28 +278,10 @@ module ade_dfl_tree
         S_RLE_FLUSH: state_q <= S_RLE_DRAIN;
 
         S_RLE_DRAIN: begin
-          if (rle_idle) begin
-            state_q <= S_CLEN_SCAN;
-            index_q <= '0;
-          end
+          if (rle_idle) state_q <= S_CLEN;
         end
 
-        S_CLEN_SCAN: begin
-          index_q <= index_q + 1'b1;
-          if (index_q == SYM_W'(CLEN_SYMS - 1)) state_q <= S_CLEN_BUILD;
-        end
-
-        S_CLEN_BUILD: begin
-          if (clen_done) begin
-            state_q <= S_CLEN_WALK;
-            index_q <= '0;
-          end
-        end
-
-        S_CLEN_WALK: begin
-          if (index_q < SYM_W'(CLEN_SYMS)) index_q <= index_q + 1'b1;
-          if (cwalk2_valid_q && cwalk2_sym_q == CSYM_W'(CLEN_SYMS - 1)) state_q <= S_SUM;
-        end
+        S_CLEN: if (clen_done) state_q <= S_SUM;
 
         S_SUM: state_q <= S_CHOOSE;
 
@@ -481,7 +420,6 @@ module ade_dfl_tree
 
   assign lit_walk  = (state_q == S_WALK) && (index_q < SYM_W'(LITLEN_SYMS));
   assign dist_walk = (state_q == S_WALK) && (index_q >= SYM_W'(LITLEN_SYMS));
-  assign clen_walk = (state_q == S_CLEN_WALK) && (index_q < SYM_W'(CLEN_SYMS));
 
   ade_dfl_tree_build #(
       .SYMS   (LITLEN_SYMS),
@@ -525,43 +463,22 @@ module ade_dfl_tree
 
   assign clen_start = (state_q == S_RLE_DRAIN) && rle_idle;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clen_scan_valid_q <= 1'b0;
-    end else begin
-      clen_scan_valid_q <= (state_q == S_CLEN_SCAN);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    clen_scan_sym_q   <= CSYM_W'(index_q);
-    clen_scan_count_q <= '0;
-    for (int s = 0; s < CLEN_SYMS; s++) begin
-      if (index_q == SYM_W'(s)) clen_scan_count_q <= clen_count[s];
-    end
-  end
-
-  ade_dfl_tree_build #(
-      .SYMS   (CLEN_SYMS),
-      .LIMIT  (CLEN_MAX_BITS),
-      .COUNT_W(RLE_W)
+  ade_dfl_tree_clen #(
+      .RLE_W (RLE_W),
+      .SIZE_W(SIZE_W)
   ) u_clen (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (clen_start),
-      .scan_valid(clen_scan_valid_q),
-      .scan_sym  (clen_scan_sym_q),
-      .scan_count(clen_scan_count_q),
-      .done      (clen_done),
-      // The code-length alphabet is always sent up to HCLEN instead.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .top_sym   (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .walk_valid(clen_walk),
-      .walk_sym  (CSYM_W'(index_q)),
-      .code_valid(clen_code_valid),
-      .code_len  (clen_len),
-      .code_bits (clen_code)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (clen_start),
+      .clen_count (clen_count),
+      .done       (clen_done),
+      .hclen      (hclen),
+      .head_bits  (head_bits),
+      .order_index(hdr_order_index),
+      .order_len  (order_len),
+      .run_sym    (rle_rd_sym),
+      .run_code   (run_code),
+      .run_len    (run_len)
   );
 
   // ==========================================================================
@@ -648,91 +565,14 @@ module ade_dfl_tree
   );
 
   // ==========================================================================
-  // Code-length code
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cwalk1_valid_q    <= 1'b0;
-      cwalk_mid_valid_q <= 1'b0;
-      cwalk2_valid_q    <= 1'b0;
-    end else begin
-      cwalk1_valid_q    <= clen_walk;
-      cwalk_mid_valid_q <= cwalk1_valid_q;
-      cwalk2_valid_q    <= cwalk_mid_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cwalk1_sym_q    <= '0;
-      cwalk_mid_sym_q <= '0;
-      cwalk2_sym_q    <= '0;
-    end else begin
-      cwalk1_sym_q    <= CSYM_W'(index_q);
-      cwalk_mid_sym_q <= cwalk1_sym_q;
-      cwalk2_sym_q    <= cwalk_mid_sym_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (clen_start) begin
-      rle_bits_q <= '0;
-    end else if (cwalk2_valid_q) begin
-      rle_bits_q <= rle_bits_q + SIZE_W'(cwalk2_count) * SIZE_W'(clen_len);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < CLEN_SYMS; s++) begin
-      if (cwalk2_valid_q && cwalk2_sym_q == CSYM_W'(s)) begin
-        clen_len_q[s]  <= clen_len;
-        clen_code_q[s] <= clen_code;
-      end
-    end
-  end
-
-  // Count of the code-length symbol in the walk, and code of the run symbol
-  // read back from the store
-  always_comb begin
-    cwalk2_count = '0;
-    run_code     = '0;
-    run_len      = '0;
-    for (int s = 0; s < CLEN_SYMS; s++) begin
-      if (cwalk2_sym_q == CSYM_W'(s)) cwalk2_count = clen_count[s];
-      if (rle_rd_sym == 5'(s)) begin
-        run_code = clen_code_q[s];
-        run_len  = clen_len_q[s];
-      end
-    end
-  end
-
-  always_comb begin
-    hclen = 5'd4;
-    for (int i = 4; i < CLEN_SYMS; i++) begin
-      if (clen_len_q[clen_order(5'(i))] != '0) hclen = 5'(i + 1);
-    end
-  end
-
-  // ==========================================================================
   // Sizes and choice
   // ==========================================================================
 
   // Stored: 3 + pad to a byte + 32 + 8B. Fixed and dynamic add the extra
-  // bits once. The run-length extras are 2, 3 and 7 bits per symbol.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hclen_q <= 5'd4;
-    end else if (state_q == S_SUM) begin
-      hclen_q <= hclen;
-    end
-  end
-
+  // bits once.
   always_ff @(posedge clk) begin
     if (state_q == S_SUM) begin
-      dyn_head_q <= SIZE_W'(17) + SIZE_W'(3) * SIZE_W'(hclen) + rle_bits_q +
-          SIZE_W'(2) * SIZE_W'(clen_count[16]) + SIZE_W'(3) * SIZE_W'(clen_count[17]) +
-          SIZE_W'(7) * SIZE_W'(clen_count[18]);
+      dyn_head_q <= SIZE_W'(17) + head_bits;
       dyn_body_q <= dyn_acc_q + extra_acc_q;
       fixed_bits_q <= SIZE_W'(3) + fixed_acc_q;
       stored_bits_q <= SIZE_W'(35) + SIZE_W'(stored_pad) + SIZE_W'({desc_q.bytes, 3'b000});
@@ -763,7 +603,7 @@ module ade_dfl_tree
       end else begin
         btype_q      <= BTYPE_DYNAMIC;
         chosen_low_q <= 3'(dyn_bits);
-        hdr_count_q  <= (HDR_ADDR_W + 1)'(hclen_q) + (HDR_ADDR_W + 1)'(rle_count) + 1'b1;
+        hdr_count_q  <= (HDR_ADDR_W + 1)'(hclen) + (HDR_ADDR_W + 1)'(rle_count) + 1'b1;
       end
     end else if (take_desc) begin
       btype_q      <= BTYPE_STORED;
@@ -778,10 +618,10 @@ module ade_dfl_tree
 
   always_comb begin
     if (index_q == '0) hdr_kind = HDR_FIRST;
-    else if (index_q <= SYM_W'(hclen_q)) hdr_kind = HDR_CLEN;
+    else if (index_q <= SYM_W'(hclen)) hdr_kind = HDR_CLEN;
     else hdr_kind = HDR_RUN;
     hdr_order_index = 5'(index_q - 1'b1);
-    rle_rd_addr     = RLE_W'(index_q - SYM_W'(hclen_q) - 1'b1);
+    rle_rd_addr     = RLE_W'(index_q - SYM_W'(hclen) - 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -802,7 +642,7 @@ module ade_dfl_tree
 
   always_ff @(posedge clk) begin
     hdr1_addr_q <= index_q;
-    hdr1_clen_q <= clen_len_q[clen_order(hdr_order_index)];
+    hdr1_clen_q <= order_len;
   end
 
   // ==========================================================================
@@ -830,7 +670,7 @@ module ade_dfl_tree
       wr_addr_q  <= hdr1_addr_q;
       case (hdr1_kind_q)
         HDR_FIRST: begin
-          wr_code_q <= CODE_W'({4'(hclen_q - 5'd4), 5'(hdist_q - 1'b1), 5'(hlit_q - 10'd257)});
+          wr_code_q <= CODE_W'({4'(hclen - 5'd4), 5'(hdist_q - 1'b1), 5'(hlit_q - 10'd257)});
           wr_bits_q <= CODE_BITS_W'(14);
         end
         HDR_CLEN: begin

@@ -28,10 +28,8 @@ module ade_dfl_tree_chk
 
     input logic lit_code_valid,
     input logic dist_code_valid,
-    input logic clen_code_valid,
     input logic walk2_valid_q,
-    input logic walk2_dist_q,
-    input logic cwalk2_valid_q
+    input logic walk2_dist_q
 );
 
   localparam int BUDGET = 1536;
@@ -170,9 +168,6 @@ module ade_dfl_tree_chk
   assert property (
     @(posedge clk) disable iff (!rst_n) dist_code_valid == (walk2_valid_q && walk2_dist_q)
   );
-
-  a_clen_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) clen_code_valid == cwalk2_valid_q);
 
 endmodule
 
