@@ -54,10 +54,9 @@ module ade_dfl_tree
     S_OFFER
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     HDR_FIRST,
-    HDR_CLEN,
-    HDR_RUN
+    HDR_CLEN
   } hdr_kind_e;
 
   state_e                                 state_q;
@@ -139,9 +138,13 @@ module ade_dfl_tree
   logic                                   rle_idle;
   logic      [  CLEN_SYMS-1:0][RLE_W-1:0] clen_count;
   logic      [      RLE_W-1:0]            rle_count;
-  logic      [      RLE_W-1:0]            rle_rd_addr;
-  logic      [            4:0]            rle_rd_sym;
-  logic      [            6:0]            rle_rd_extra;
+  logic      [      RLE_W-1:0]            rle_out_index;
+  logic                                   rle_out_valid;
+  logic                                   replay_q;
+  logic                                   replay_start;
+  logic                                   run_write;
+  logic      [            4:0]            rle_out_sym;
+  logic      [            6:0]            rle_out_extra;
 
   // Code-length code
   logic      [            6:0]            run_code;
@@ -278,7 +281,7 @@ module ade_dfl_tree
         S_RLE_FLUSH: state_q <= S_RLE_DRAIN;
 
         S_RLE_DRAIN: begin
-          if (rle_idle) state_q <= S_CLEN;
+          if (rle_idle) state_q <= replay_q ? S_OFFER : S_CLEN;
         end
 
         S_CLEN: if (clen_done) state_q <= S_SUM;
@@ -297,9 +300,13 @@ module ade_dfl_tree
           if (index_q == SYM_W'(WALK_SYMS - 1)) state_q <= S_OFFER;
         end
 
+        // The run-length symbols follow from a second walk
         S_HEADER: begin
           index_q <= index_q + 1'b1;
-          if ((HDR_ADDR_W + 1)'(index_q) == hdr_count_q - 1'b1) state_q <= S_OFFER;
+          if (replay_start) begin
+            state_q <= S_WALK;
+            index_q <= '0;
+          end
         end
 
         S_OFFER: if (offer_done) state_q <= S_IDLE;
@@ -461,7 +468,7 @@ module ade_dfl_tree
       .code_bits (dist_code)
   );
 
-  assign clen_start = (state_q == S_RLE_DRAIN) && rle_idle;
+  assign clen_start = (state_q == S_RLE_DRAIN) && rle_idle && !replay_q;
 
   ade_dfl_tree_clen #(
       .RLE_W (RLE_W),
@@ -476,7 +483,7 @@ module ade_dfl_tree
       .head_bits  (head_bits),
       .order_index(hdr_order_index),
       .order_len  (order_len),
-      .run_sym    (rle_rd_sym),
+      .run_sym    (rle_out_sym),
       .run_code   (run_code),
       .run_len    (run_len)
   );
@@ -525,7 +532,7 @@ module ade_dfl_tree
     walk_prod_q      <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
     if (build_start) begin
       dyn_acc_q <= '0;
-    end else if (walk_prod_valid_q) begin
+    end else if (walk_prod_valid_q && !replay_q) begin
       dyn_acc_q <= dyn_acc_q + walk_prod_q;
     end
   end
@@ -552,16 +559,17 @@ module ade_dfl_tree
   ) u_rle (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (build_start),
+      .start     (build_start || replay_start),
       .len_valid (rle_len_valid),
       .len       (walk_len),
       .flush     (rle_flush),
       .idle      (rle_idle),
       .clen_count(clen_count),
       .rle_count (rle_count),
-      .rd_addr   (rle_rd_addr),
-      .rd_sym    (rle_rd_sym),
-      .rd_extra  (rle_rd_extra)
+      .out_valid (rle_out_valid),
+      .out_index (rle_out_index),
+      .out_sym   (rle_out_sym),
+      .out_extra (rle_out_extra)
   );
 
   // ==========================================================================
@@ -616,12 +624,23 @@ module ade_dfl_tree
   // Header
   // ==========================================================================
 
+  // A second walk codes the lengths again, and each run-length symbol is
+  // written as it leaves the coder. This saves a store of 316 symbols.
   always_comb begin
-    if (index_q == '0) hdr_kind = HDR_FIRST;
-    else if (index_q <= SYM_W'(hclen)) hdr_kind = HDR_CLEN;
-    else hdr_kind = HDR_RUN;
+    hdr_kind        = (index_q == '0) ? HDR_FIRST : HDR_CLEN;
     hdr_order_index = 5'(index_q - 1'b1);
-    rle_rd_addr     = RLE_W'(index_q - SYM_W'(hclen) - 1'b1);
+    replay_start    = (state_q == S_HEADER) && (index_q == SYM_W'(hclen));
+    run_write       = replay_q && rle_out_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_q <= 1'b0;
+    end else if (take_desc) begin
+      replay_q <= 1'b0;
+    end else if (replay_start) begin
+      replay_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -655,12 +674,12 @@ module ade_dfl_tree
     if (!rst_n) begin
       wr_en_q <= 1'b0;
     end else begin
-      wr_en_q <= walk2_valid_q || hdr1_valid_q || (state_q == S_FIXED);
+      wr_en_q <= (walk2_valid_q && !replay_q) || hdr1_valid_q || run_write || (state_q == S_FIXED);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk2_valid_q) begin
+    if (walk2_valid_q && !replay_q) begin
       wr_table_q <= walk2_dist_q ? TBL_DIST : TBL_LITLEN;
       wr_addr_q  <= walk2_sym_q;
       wr_code_q  <= CODE_W'(walk_code);
@@ -673,15 +692,16 @@ module ade_dfl_tree
           wr_code_q <= CODE_W'({4'(hclen - 5'd4), 5'(hdist_q - 1'b1), 5'(hlit_q - 10'd257)});
           wr_bits_q <= CODE_BITS_W'(14);
         end
-        HDR_CLEN: begin
+        default: begin
           wr_code_q <= CODE_W'(hdr1_clen_q);
           wr_bits_q <= CODE_BITS_W'(3);
         end
-        default: begin
-          wr_code_q <= CODE_W'(run_code) | (CODE_W'(rle_rd_extra) << run_len);
-          wr_bits_q <= CODE_BITS_W'(run_len) + CODE_BITS_W'(run_extra_bits(rle_rd_sym));
-        end
       endcase
+    end else if (run_write) begin
+      wr_table_q <= TBL_HEADER;
+      wr_addr_q  <= 9'(hclen) + 9'(rle_out_index) + 1'b1;
+      wr_code_q  <= CODE_W'(run_code) | (CODE_W'(rle_out_extra) << run_len);
+      wr_bits_q  <= CODE_BITS_W'(run_len) + CODE_BITS_W'(run_extra_bits(rle_out_sym));
     end else if (index_q < SYM_W'(LITLEN_SYMS)) begin
       wr_table_q <= TBL_LITLEN;
       wr_addr_q  <= index_q;

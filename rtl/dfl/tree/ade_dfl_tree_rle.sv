@@ -19,12 +19,13 @@ module ade_dfl_tree_rle
     output logic [CLEN_SYMS-1:0][RLE_W-1:0] clen_count,
     output logic [    RLE_W-1:0]            rle_count,
 
-    input  logic [RLE_W-1:0] rd_addr,
-    output logic [      4:0] rd_sym,
-    output logic [      6:0] rd_extra
+    // Symbols in order, one a cycle, numbered from 0 after start
+    output logic             out_valid,
+    output logic [RLE_W-1:0] out_index,
+    output logic [      4:0] out_sym,
+    output logic [      6:0] out_extra
 );
 
-  localparam int RLE_DEPTH = LITLEN_SYMS + DIST_SYMS;
   localparam int SLOTS = 8;
   localparam int ENTRY_W = 12;
 
@@ -46,7 +47,6 @@ module ade_dfl_tree_rle
 
   logic [  RLE_W-1:0] rle_count_q;
   logic [  RLE_W-1:0] clen_count_q  [CLEN_SYMS];
-  logic [ENTRY_W-1:0] rd_data;
 
   // ==========================================================================
   // Runs
@@ -163,7 +163,7 @@ module ade_dfl_tree_rle
   end
 
   // ==========================================================================
-  // Store and counts
+  // Counts
   // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,27 +181,15 @@ module ade_dfl_tree_rle
     end
   end
 
-  ade_ram_1r1w #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (RLE_DEPTH),
-      .ADDR_W(RLE_W)
-  ) u_store (
-      .clk    (clk),
-      .wr_en  (queue_pop),
-      .wr_addr(rle_count_q),
-      .wr_data(queue_q[0]),
-      .rd_en  (1'b1),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data)
-  );
-
   for (genvar s = 0; s < CLEN_SYMS; s++) begin : g_count
     assign clen_count[s] = clen_count_q[s];
   end
 
   assign rle_count = rle_count_q;
-  assign rd_sym    = rd_data[11:7];
-  assign rd_extra  = rd_data[6:0];
+  assign out_valid = queue_pop;
+  assign out_index = rle_count_q;
+  assign out_sym   = queue_q[0][11:7];
+  assign out_extra = queue_q[0][6:0];
   assign idle      = !run_valid_q && (queue_count_q == '0);
 
 endmodule
