@@ -49,18 +49,18 @@ module ade_dfl_tree_build #(
 
   // Leaves sorted by count, then symbol
   logic   [   SYMS-1:0] leaf_valid_q;
-  logic   [COUNT_W-1:0] leaf_count_q   [   SYMS];
-  logic   [  SYM_W-1:0] leaf_sym_q     [   SYMS];
-  logic   [   SYMS-1:0] leaf_le;
+  logic   [COUNT_W-1:0] leaf_count_q       [   SYMS];
+  logic   [  SYM_W-1:0] leaf_sym_q         [   SYMS];
+  logic   [   SYMS-1:0] leaf_stays;
 
   // Node queue and internal children per node, newest first
   logic   [  NODES-1:0] node_valid_q;
-  logic   [COUNT_W-1:0] node_weight_q  [  NODES];
-  logic   [        1:0] child_q        [  STACK];
+  logic   [COUNT_W-1:0] node_weight_q      [  NODES];
+  logic   [        1:0] child_q            [  STACK];
 
   // Rank of each symbol along the sorted list
   logic   [   SYMS-1:0] has_len_q;
-  logic   [  SYM_W-1:0] rank_q         [   SYMS];
+  logic   [  SYM_W-1:0] rank_q             [   SYMS];
   logic   [  SYM_W-1:0] rank_next_q;
 
   logic   [  NUM_W-1:0] used_q;
@@ -95,7 +95,7 @@ module ade_dfl_tree_build #(
   logic                 level_deep;
 
   // Length counts and overflow fix
-  logic   [  NUM_W-1:0] bl_count_q     [LIMIT+1];
+  logic   [  NUM_W-1:0] bl_count_q         [LIMIT+1];
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
   logic                 fix_batch;
@@ -108,11 +108,11 @@ module ade_dfl_tree_build #(
   logic   [  LEN_W-1:0] code_step_q;
   logic   [    LIMIT:0] code_run_q;
   logic   [    LIMIT:0] code_run;
-  logic   [  NUM_W-1:0] cum_run_q;
-  logic   [  NUM_W-1:0] cum_run;
-  logic   [  LEN_W-1:0] cum_index;
-  logic   [  LIMIT-1:0] next_code_q    [LIMIT+1];
-  logic   [  NUM_W-1:0] cum_q          [LIMIT+1];
+  logic   [  NUM_W-1:0] bound_run_q;
+  logic   [  NUM_W-1:0] bound_run;
+  logic   [  LEN_W-1:0] bound_index;
+  logic   [  LIMIT-1:0] next_code_q        [LIMIT+1];
+  logic   [  NUM_W-1:0] bound_q            [LIMIT+1];
 
   // Walk
   logic                 walk_valid_q;
@@ -124,7 +124,7 @@ module ade_dfl_tree_build #(
   logic   [  SYM_W-1:0] walk_rank_q;
   logic                 walk_has_len_q;
   logic   [  LIMIT-1:0] walk_code;
-  logic   [  LIMIT-1:0] walk_code_rev;
+  logic   [  LIMIT-1:0] walk_code_reversed;
   logic   [    LEN_W:0] walk_shift;
   logic                 code_valid_q;
   logic   [  LEN_W-1:0] code_len_q;
@@ -138,7 +138,7 @@ module ade_dfl_tree_build #(
   // counts arrive in symbol order, so equal counts stay in symbol order.
   always_comb begin
     for (int i = 0; i < SYMS; i++) begin
-      leaf_le[i] = leaf_valid_q[i] && (leaf_count_q[i] <= scan_count);
+      leaf_stays[i] = leaf_valid_q[i] && (leaf_count_q[i] <= scan_count);
     end
   end
 
@@ -222,9 +222,9 @@ module ade_dfl_tree_build #(
   end
 
   always_comb begin
-    code_run  = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
-    cum_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
-    cum_run   = cum_run_q + bl_count_q[cum_index];
+    code_run = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
+    bound_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
+    bound_run = bound_run_q + bl_count_q[bound_index];
   end
 
   // ==========================================================================
@@ -327,8 +327,8 @@ module ade_dfl_tree_build #(
   always_ff @(posedge clk) begin
     if (phase_q == PH_SCAN && scan_valid && scan_count != '0) begin
       for (int i = 0; i < SYMS; i++) begin
-        if (!leaf_le[i]) begin
-          if (i == 0 || leaf_le[(i>0)?i-1 : 0]) begin
+        if (!leaf_stays[i]) begin
+          if (i == 0 || leaf_stays[(i>0)?i-1 : 0]) begin
             leaf_count_q[i] <= scan_count;
             leaf_sym_q[i]   <= scan_sym;
           end else begin
@@ -408,7 +408,7 @@ module ade_dfl_tree_build #(
       level_left_q  <= '0;
       child_sum_q   <= '0;
       code_run_q    <= '0;
-      cum_run_q     <= '0;
+      bound_run_q   <= '0;
     end else if (start) begin
       for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
       depth_q       <= '0;
@@ -416,7 +416,7 @@ module ade_dfl_tree_build #(
       level_left_q  <= SYM_W'(1);
       child_sum_q   <= '0;
       code_run_q    <= '0;
-      cum_run_q     <= '0;
+      bound_run_q   <= '0;
     end else begin
       if (phase_q == PH_FEW) bl_count_q[1] <= NUM_W'(2);
 
@@ -455,8 +455,8 @@ module ade_dfl_tree_build #(
       end
 
       if (phase_q == PH_CODES) begin
-        code_run_q <= code_run;
-        cum_run_q  <= cum_run;
+        code_run_q  <= code_run;
+        bound_run_q <= bound_run;
       end
     end
   end
@@ -464,7 +464,7 @@ module ade_dfl_tree_build #(
   always_ff @(posedge clk) begin
     if (phase_q == PH_CODES) begin
       next_code_q[code_step_q] <= code_run[LIMIT-1:0];
-      cum_q[cum_index]         <= cum_run;
+      bound_q[bound_index]     <= bound_run;
     end
 
     if (walk_valid_q && walk_len_q != '0) begin
@@ -489,14 +489,14 @@ module ade_dfl_tree_build #(
     end
     walk_len = '0;
     for (int k = 1; k <= LIMIT; k++) begin
-      if (NUM_W'(walk_rank_q) < cum_q[k]) walk_len = walk_len + 1'b1;
+      if (NUM_W'(walk_rank_q) < bound_q[k]) walk_len = walk_len + 1'b1;
     end
     if (!walk_has_len_q) walk_len = '0;
   end
 
   always_comb begin
     walk_code = next_code_q[walk_len_q];
-    for (int i = 0; i < LIMIT; i++) walk_code_rev[i] = walk_code[LIMIT-1-i];
+    for (int i = 0; i < LIMIT; i++) walk_code_reversed[i] = walk_code[LIMIT-1-i];
     walk_shift = (LEN_W + 1)'(LIMIT) - (LEN_W + 1)'(walk_len_q);
   end
 
@@ -517,7 +517,7 @@ module ade_dfl_tree_build #(
     walk_has_len_q <= walk_has_len;
     walk_len_q     <= walk_len;
     code_len_q     <= walk_len_q;
-    code_bits_q    <= (walk_len_q == '0) ? '0 : walk_code_rev >> walk_shift;
+    code_bits_q    <= (walk_len_q == '0) ? '0 : walk_code_reversed >> walk_shift;
   end
 
   assign done       = (phase_q == PH_DONE);
