@@ -99,6 +99,8 @@ module ade_dfl_tree_build #(
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
   logic                 fix_batch;
+  logic                 fix_pair;
+  logic   [        1:0] fix_follow;
   logic   [  NUM_W-1:0] fix_half;
   logic   [  NUM_W-1:0] fix_steps;
   logic   [  NUM_W-1:0] fix_drop;
@@ -210,12 +212,18 @@ module ade_dfl_tree_build #(
     end
   end
 
-  // Steps at LIMIT-1: one per pair of overflowing leaves, at most the
-  // leaves there
+  // Steps at LIMIT-1 repeat with the same index: one per pair of
+  // overflowing leaves, at most the leaves there. A step at LIMIT-2 leaves
+  // two leaves at LIMIT-1, and the up to two steps that follow there are
+  // taken with it.
   always_comb begin
-    fix_batch = (fix_index == LEN_W'(LIMIT - 1));
-    fix_half  = (overflow_q + 1'b1) >> 1;
-    if (!fix_batch) fix_steps = NUM_W'(1);
+    fix_batch  = (fix_index == LEN_W'(LIMIT - 1));
+    fix_pair   = (fix_index == LEN_W'(LIMIT - 2));
+    fix_half   = (overflow_q + 1'b1) >> 1;
+    fix_follow = '0;
+    if (fix_pair && overflow_q > NUM_W'(4)) fix_follow = 2'd2;
+    else if (fix_pair && overflow_q > NUM_W'(2)) fix_follow = 2'd1;
+    if (!fix_batch) fix_steps = NUM_W'(1) + NUM_W'(fix_follow);
     else if (bl_count_q[LIMIT-1] < fix_half) fix_steps = bl_count_q[LIMIT-1];
     else fix_steps = fix_half;
     fix_drop = {fix_steps[NUM_W-2:0], 1'b0};
@@ -440,6 +448,10 @@ module ade_dfl_tree_build #(
       if (phase_q == PH_FIX && overflow_q != '0 && fix_found && fix_batch) begin
         bl_count_q[LIMIT-1] <= bl_count_q[LIMIT-1] - fix_steps;
         bl_count_q[LIMIT]   <= bl_count_q[LIMIT] + fix_steps;
+      end else if (phase_q == PH_FIX && overflow_q != '0 && fix_found && fix_pair) begin
+        bl_count_q[LIMIT-2] <= bl_count_q[LIMIT-2] - 1'b1;
+        bl_count_q[LIMIT-1] <= bl_count_q[LIMIT-1] + NUM_W'(2) - NUM_W'(fix_follow);
+        bl_count_q[LIMIT]   <= bl_count_q[LIMIT] - 1'b1 + NUM_W'(fix_follow);
       end else if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
         for (int k = 1; k <= LIMIT; k++) begin
           if (LEN_W'(k) == fix_index) begin
