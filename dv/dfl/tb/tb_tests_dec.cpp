@@ -309,18 +309,21 @@ TB_TEST(dfl_dec_len258) {
 TB_TEST(dfl_dec_out_max) {
   const int first_id = static_cast<int>(env.job_count());
   std::vector<Intended> intended;
-  const Bytes text = text_bytes(110, 5000);
+
+  // Shorter than the smallest window, so every build takes its distances
+  constexpr uint32_t kSize = 3000;
+  const Bytes text = text_bytes(110, kSize);
   const std::vector<std::pair<std::string, Bytes>> streams = {
       {"level6", ds::zlib_deflate(text, 6, 0)},
       {"stored", ds::stored_stream(text)},
       {"fixed", ds::zlib_deflate(text, 6, 4)},
   };
   for (const auto& item : streams) {
-    intended.push_back({env.decompress(item.second, 5000), dfl::ST_OK, item.first + "_exact"});
-    intended.push_back({env.decompress(item.second, 4999), dfl::ST_OVERRUN, item.first + "_one_short"});
+    intended.push_back({env.decompress(item.second, kSize), dfl::ST_OK, item.first + "_exact"});
+    intended.push_back({env.decompress(item.second, kSize - 1), dfl::ST_OVERRUN, item.first + "_one_short"});
     intended.push_back({env.decompress(item.second, 0), dfl::ST_OVERRUN, item.first + "_zero"});
     for (int i = 0; i < 6; ++i) {
-      const uint32_t out_max = static_cast<uint32_t>(env.random() % 5000);
+      const uint32_t out_max = static_cast<uint32_t>(env.random() % kSize);
       intended.push_back({env.decompress(item.second, out_max), dfl::ST_OVERRUN, item.first + "_random"});
     }
   }

@@ -91,7 +91,8 @@ Bytes dynamic_stream(const std::vector<Token>& tokens);
 // data)
 Bytes stored_stream(const Bytes& data, size_t block_size = 65535);
 
-// count empty stored blocks, then the tail in stored blocks, the last final
+// Empty stored blocks, count of them, then the tail in stored blocks with the
+// last one final
 Bytes empty_stored_stream(int count, const Bytes& tail);
 
 // ============================================================================
