@@ -87,6 +87,10 @@ module ade_dfl_tree
   logic                                   scan_valid_q;
   logic      [      SYM_W-1:0]            scan_sym_q;
   logic                                   scan_prod_valid_q;
+  logic      [            3:0]            lit_cost_q;
+  logic      [            3:0]            lit_extra_q;
+  logic      [            4:0]            dist_cost_q;
+  logic      [            3:0]            dist_extra_q;
   logic      [     SIZE_W-1:0]            prod_lit_fixed_q;
   logic      [     SIZE_W-1:0]            prod_dist_fixed_q;
   logic      [     SIZE_W-1:0]            prod_lit_extra_q;
@@ -129,6 +133,10 @@ module ade_dfl_tree
   logic      [            3:0]            walk_len;
   logic      [           14:0]            walk_code;
   logic                                   walk_last;
+  logic                                   walk_mid_valid_q;
+  logic                                   walk_mid_dist_q;
+  logic      [      SYM_W-1:0]            walk_mid_sym_q;
+  logic      [      CNT_W-1:0]            walk_mid_count_q;
   logic                                   walk_prod_valid_q;
   logic      [     SIZE_W-1:0]            walk_prod_q;
   logic      [     SIZE_W-1:0]            dyn_acc_q;
@@ -148,11 +156,16 @@ module ade_dfl_tree
   // Code-length code
   logic                                   cwalk1_valid_q;
   logic      [     CSYM_W-1:0]            cwalk1_sym_q;
+  logic                                   cwalk_mid_valid_q;
+  logic      [     CSYM_W-1:0]            cwalk_mid_sym_q;
   logic                                   cwalk2_valid_q;
   logic      [     CSYM_W-1:0]            cwalk2_sym_q;
   logic      [            2:0]            clen_len_q        [CLEN_SYMS];
   logic      [            6:0]            clen_code_q       [CLEN_SYMS];
   logic      [     SIZE_W-1:0]            rle_bits_q;
+  logic      [      RLE_W-1:0]            cwalk2_count;
+  logic      [            6:0]            run_code;
+  logic      [            2:0]            run_len;
   logic      [            4:0]            hclen;
   logic      [            4:0]            hclen_q;
 
@@ -163,6 +176,7 @@ module ade_dfl_tree
   logic      [     SIZE_W-1:0]            stored_bits_q;
   logic      [     SIZE_W-1:0]            dyn_bits;
   logic                                   pick_stored;
+  logic      [            2:0]            stored_pad;
   logic                                   pick_fixed;
   logic      [     DSYM_W-1:0]            fixed_dist;
   btype_e                                 btype_q;
@@ -364,8 +378,12 @@ module ade_dfl_tree
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_desc) desc_q <= blk_tree_desc;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_q <= '0;
+    end else if (take_desc) begin
+      desc_q <= blk_tree_desc;
+    end
   end
 
   assign blk_tree_ready     = (state_q == S_IDLE);
@@ -412,8 +430,14 @@ module ade_dfl_tree
   end
 
   always_ff @(posedge clk) begin
-    lit_count_q  <= blk_tree_litlen_count[lit_index];
-    dist_count_q <= dist_index_ok ? blk_tree_dist_count[dist_index] : '0;
+    lit_count_q  <= '0;
+    dist_count_q <= '0;
+    for (int s = 0; s < LITLEN_SYMS; s++) begin
+      if (lit_index == SYM_W'(s)) lit_count_q <= blk_tree_litlen_count[s];
+    end
+    for (int s = 0; s < DIST_SYMS; s++) begin
+      if (dist_index_ok && dist_index == DSYM_W'(s)) dist_count_q <= blk_tree_dist_count[s];
+    end
   end
 
   // ==========================================================================
@@ -433,17 +457,15 @@ module ade_dfl_tree
   // Extra bits count the same in fixed and dynamic coding, so they are
   // summed once.
   always_ff @(posedge clk) begin
-    scan_sym_q <= index_q;
-    prod_lit_fixed_q <= SIZE_W'(lit_count_q) * SIZE_W'(lit_fixed_len(
-        scan_sym_q
-    ) + lit_extra_bits(
-        scan_sym_q
-    ));
-    prod_lit_extra_q <= SIZE_W'(lit_count_q) * SIZE_W'(lit_extra_bits(scan_sym_q));
-    prod_dist_fixed_q <= SIZE_W'(dist_count_q) * SIZE_W'(4'd5 + dist_extra_bits(
-        DSYM_W'(scan_sym_q)
-    ));
-    prod_dist_extra_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_extra_bits(DSYM_W'(scan_sym_q)));
+    scan_sym_q        <= index_q;
+    lit_cost_q        <= lit_fixed_len(index_q) + lit_extra_bits(index_q);
+    lit_extra_q       <= lit_extra_bits(index_q);
+    dist_cost_q       <= 4'd5 + dist_extra_bits(DSYM_W'(index_q));
+    dist_extra_q      <= dist_extra_bits(DSYM_W'(index_q));
+    prod_lit_fixed_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_cost_q);
+    prod_lit_extra_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_extra_q);
+    prod_dist_fixed_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_cost_q);
+    prod_dist_extra_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_extra_q);
     if (build_start) begin
       fixed_acc_q <= '0;
       extra_acc_q <= '0;
@@ -513,7 +535,10 @@ module ade_dfl_tree
 
   always_ff @(posedge clk) begin
     clen_scan_sym_q   <= CSYM_W'(index_q);
-    clen_scan_count_q <= (index_q < SYM_W'(CLEN_SYMS)) ? clen_count[CSYM_W'(index_q)] : '0;
+    clen_scan_count_q <= '0;
+    for (int s = 0; s < CLEN_SYMS; s++) begin
+      if (index_q == SYM_W'(s)) clen_scan_count_q <= clen_count[s];
+    end
   end
 
   ade_dfl_tree_build #(
@@ -548,22 +573,39 @@ module ade_dfl_tree
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk1_valid_q     <= 1'b0;
+      walk_mid_valid_q  <= 1'b0;
       walk2_valid_q     <= 1'b0;
       walk_prod_valid_q <= 1'b0;
     end else begin
       walk1_valid_q     <= (state_q == S_WALK);
-      walk2_valid_q     <= walk1_valid_q;
+      walk_mid_valid_q  <= walk1_valid_q;
+      walk2_valid_q     <= walk_mid_valid_q;
       walk_prod_valid_q <= walk2_valid_q;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk1_dist_q    <= 1'b0;
+      walk1_sym_q     <= '0;
+      walk_mid_dist_q <= 1'b0;
+      walk_mid_sym_q  <= '0;
+      walk2_dist_q    <= 1'b0;
+      walk2_sym_q     <= '0;
+    end else begin
+      walk1_dist_q    <= dist_walk;
+      walk1_sym_q     <= dist_walk ? SYM_W'(dist_index) : index_q;
+      walk_mid_dist_q <= walk1_dist_q;
+      walk_mid_sym_q  <= walk1_sym_q;
+      walk2_dist_q    <= walk_mid_dist_q;
+      walk2_sym_q     <= walk_mid_sym_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    walk1_dist_q  <= dist_walk;
-    walk1_sym_q   <= dist_walk ? SYM_W'(dist_index) : index_q;
-    walk2_dist_q  <= walk1_dist_q;
-    walk2_sym_q   <= walk1_sym_q;
-    walk2_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
-    walk_prod_q   <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
+    walk_mid_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
+    walk2_count_q    <= walk_mid_count_q;
+    walk_prod_q      <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
     if (build_start) begin
       dyn_acc_q <= '0;
     end else if (walk_prod_valid_q) begin
@@ -574,11 +616,14 @@ module ade_dfl_tree
   assign walk_len  = walk2_dist_q ? dist_len : lit_len;
   assign walk_code = walk2_dist_q ? dist_code : lit_code;
 
-  always_ff @(posedge clk) begin
-    if (lit_done) begin
-      hlit_q <= (lit_top < SYM_W'(256)) ? 10'd257 : 10'(lit_top) + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hlit_q  <= 10'd257;
+      hdist_q <= 6'd1;
+    end else begin
+      if (lit_done) hlit_q <= (lit_top < SYM_W'(256)) ? 10'd257 : 10'(lit_top) + 1'b1;
+      if (dist_done) hdist_q <= 6'(dist_top) + 1'b1;
     end
-    if (dist_done) hdist_q <= 6'(dist_top) + 1'b1;
   end
 
   assign rle_len_valid = walk2_valid_q &&
@@ -608,21 +653,33 @@ module ade_dfl_tree
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cwalk1_valid_q <= 1'b0;
-      cwalk2_valid_q <= 1'b0;
+      cwalk1_valid_q    <= 1'b0;
+      cwalk_mid_valid_q <= 1'b0;
+      cwalk2_valid_q    <= 1'b0;
     end else begin
-      cwalk1_valid_q <= clen_walk;
-      cwalk2_valid_q <= cwalk1_valid_q;
+      cwalk1_valid_q    <= clen_walk;
+      cwalk_mid_valid_q <= cwalk1_valid_q;
+      cwalk2_valid_q    <= cwalk_mid_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cwalk1_sym_q    <= '0;
+      cwalk_mid_sym_q <= '0;
+      cwalk2_sym_q    <= '0;
+    end else begin
+      cwalk1_sym_q    <= CSYM_W'(index_q);
+      cwalk_mid_sym_q <= cwalk1_sym_q;
+      cwalk2_sym_q    <= cwalk_mid_sym_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    cwalk1_sym_q <= CSYM_W'(index_q);
-    cwalk2_sym_q <= cwalk1_sym_q;
     if (clen_start) begin
       rle_bits_q <= '0;
     end else if (cwalk2_valid_q) begin
-      rle_bits_q <= rle_bits_q + SIZE_W'(clen_count[cwalk2_sym_q]) * SIZE_W'(clen_len);
+      rle_bits_q <= rle_bits_q + SIZE_W'(cwalk2_count) * SIZE_W'(clen_len);
     end
   end
 
@@ -631,6 +688,21 @@ module ade_dfl_tree
       if (cwalk2_valid_q && cwalk2_sym_q == CSYM_W'(s)) begin
         clen_len_q[s]  <= clen_len;
         clen_code_q[s] <= clen_code;
+      end
+    end
+  end
+
+  // Count of the code-length symbol in the walk, and code of the run symbol
+  // read back from the store
+  always_comb begin
+    cwalk2_count = '0;
+    run_code     = '0;
+    run_len      = '0;
+    for (int s = 0; s < CLEN_SYMS; s++) begin
+      if (cwalk2_sym_q == CSYM_W'(s)) cwalk2_count = clen_count[s];
+      if (rle_rd_sym == 5'(s)) begin
+        run_code = clen_code_q[s];
+        run_len  = clen_len_q[s];
       end
     end
   end
@@ -648,25 +720,38 @@ module ade_dfl_tree
 
   // Stored: 3 + pad to a byte + 32 + 8B. Fixed and dynamic add the extra
   // bits once. The run-length extras are 2, 3 and 7 bits per symbol.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hclen_q <= 5'd4;
+    end else if (state_q == S_SUM) begin
+      hclen_q <= hclen;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == S_SUM) begin
-      hclen_q <= hclen;
       dyn_head_q <= SIZE_W'(17) + SIZE_W'(3) * SIZE_W'(hclen) + rle_bits_q +
           SIZE_W'(2) * SIZE_W'(clen_count[16]) + SIZE_W'(3) * SIZE_W'(clen_count[17]) +
           SIZE_W'(7) * SIZE_W'(clen_count[18]);
       dyn_body_q <= dyn_acc_q + extra_acc_q;
       fixed_bits_q <= SIZE_W'(3) + fixed_acc_q;
-      stored_bits_q <= SIZE_W'(35) + SIZE_W'(3'd5 - bit_pos_q) + SIZE_W'({desc_q.bytes, 3'b000});
+      stored_bits_q <= SIZE_W'(35) + SIZE_W'(stored_pad) + SIZE_W'({desc_q.bytes, 3'b000});
     end
   end
+
+  assign stored_pad = 3'd5 - bit_pos_q;
 
   // Stored wins every tie, then fixed
   assign dyn_bits    = dyn_head_q + dyn_body_q;
   assign pick_stored = (stored_bits_q <= fixed_bits_q) && (stored_bits_q <= dyn_bits);
   assign pick_fixed  = (fixed_bits_q <= dyn_bits);
 
-  always_ff @(posedge clk) begin
-    if (state_q == S_CHOOSE) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btype_q      <= BTYPE_STORED;
+      chosen_low_q <= '0;
+      hdr_count_q  <= '0;
+    end else if (state_q == S_CHOOSE) begin
       if (pick_stored) begin
         btype_q      <= BTYPE_STORED;
         chosen_low_q <= 3'(stored_bits_q);
@@ -707,8 +792,15 @@ module ade_dfl_tree
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr1_kind_q <= HDR_FIRST;
+    end else begin
+      hdr1_kind_q <= hdr_kind;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    hdr1_kind_q <= hdr_kind;
     hdr1_addr_q <= index_q;
     hdr1_clen_q <= clen_len_q[clen_order(hdr_order_index)];
   end
@@ -746,11 +838,8 @@ module ade_dfl_tree
           wr_bits_q <= CODE_BITS_W'(3);
         end
         default: begin
-          wr_code_q <= CODE_W'(clen_code_q[rle_rd_sym]) |
-              (CODE_W'(rle_rd_extra) << clen_len_q[rle_rd_sym]);
-          wr_bits_q <= CODE_BITS_W'(clen_len_q[rle_rd_sym]) + CODE_BITS_W'(run_extra_bits(
-              rle_rd_sym
-          ));
+          wr_code_q <= CODE_W'(run_code) | (CODE_W'(rle_rd_extra) << run_len);
+          wr_bits_q <= CODE_BITS_W'(run_len) + CODE_BITS_W'(run_extra_bits(rle_rd_sym));
         end
       endcase
     end else if (index_q < SYM_W'(LITLEN_SYMS)) begin

@@ -21,7 +21,7 @@ module ade_dfl_tree_build #(
     output logic             done,
     output logic [SYM_W-1:0] top_sym,
 
-    // Every symbol in ascending order, result two cycles later
+    // Every symbol in ascending order, result three cycles later
     input  logic             walk_valid,
     input  logic [SYM_W-1:0] walk_sym,
     output logic             code_valid,
@@ -49,18 +49,18 @@ module ade_dfl_tree_build #(
 
   // Leaves sorted by count, then symbol
   logic   [   SYMS-1:0] leaf_valid_q;
-  logic   [COUNT_W-1:0] leaf_count_q  [   SYMS];
-  logic   [  SYM_W-1:0] leaf_sym_q    [   SYMS];
+  logic   [COUNT_W-1:0] leaf_count_q   [   SYMS];
+  logic   [  SYM_W-1:0] leaf_sym_q     [   SYMS];
   logic   [   SYMS-1:0] leaf_le;
 
   // Node queue and internal children per node, newest first
   logic   [  NODES-1:0] node_valid_q;
-  logic   [COUNT_W-1:0] node_weight_q [  NODES];
-  logic   [        1:0] child_q       [  STACK];
+  logic   [COUNT_W-1:0] node_weight_q  [  NODES];
+  logic   [        1:0] child_q        [  STACK];
 
   // Rank of each symbol along the sorted list
   logic   [   SYMS-1:0] has_len_q;
-  logic   [  SYM_W-1:0] rank_q        [   SYMS];
+  logic   [  SYM_W-1:0] rank_q         [   SYMS];
   logic   [  SYM_W-1:0] rank_next_q;
 
   logic   [  NUM_W-1:0] used_q;
@@ -73,8 +73,9 @@ module ade_dfl_tree_build #(
   // Merge step
   logic                 first_leaf;
   logic                 second_leaf;
-  logic   [COUNT_W-1:0] weight_first;
-  logic   [COUNT_W-1:0] weight_second;
+  logic   [COUNT_W-1:0] sum_leaves;
+  logic   [COUNT_W-1:0] sum_mixed;
+  logic   [COUNT_W-1:0] sum_nodes;
   logic   [COUNT_W-1:0] weight_sum;
   logic   [        1:0] leaf_take;
   logic   [        1:0] node_take;
@@ -94,9 +95,13 @@ module ade_dfl_tree_build #(
   logic                 level_deep;
 
   // Length counts and overflow fix
-  logic   [  NUM_W-1:0] bl_count_q    [1:LIMIT];
+  logic   [  NUM_W-1:0] bl_count_q     [LIMIT+1];
   logic   [  NUM_W-1:0] overflow_q;
   logic   [  LEN_W-1:0] fix_index;
+  logic                 fix_batch;
+  logic   [  NUM_W-1:0] fix_half;
+  logic   [  NUM_W-1:0] fix_steps;
+  logic   [  NUM_W-1:0] fix_drop;
   logic                 fix_found;
 
   // Canonical codes and rank bounds
@@ -106,13 +111,18 @@ module ade_dfl_tree_build #(
   logic   [  NUM_W-1:0] cum_run_q;
   logic   [  NUM_W-1:0] cum_run;
   logic   [  LEN_W-1:0] cum_index;
-  logic   [  LIMIT-1:0] next_code_q   [1:LIMIT];
-  logic   [  NUM_W-1:0] cum_q         [1:LIMIT];
+  logic   [  LIMIT-1:0] next_code_q    [LIMIT+1];
+  logic   [  NUM_W-1:0] cum_q          [LIMIT+1];
 
   // Walk
   logic                 walk_valid_q;
   logic   [  LEN_W-1:0] walk_len_q;
   logic   [  LEN_W-1:0] walk_len;
+  logic   [  SYM_W-1:0] walk_rank;
+  logic                 walk_has_len;
+  logic                 rank_valid_q;
+  logic   [  SYM_W-1:0] walk_rank_q;
+  logic                 walk_has_len_q;
   logic   [  LIMIT-1:0] walk_code;
   logic   [  LIMIT-1:0] walk_code_rev;
   logic   [    LEN_W:0] walk_shift;
@@ -136,21 +146,26 @@ module ade_dfl_tree_build #(
   // Merge step
   // ==========================================================================
 
-  // Two picks a cycle from the heads of both queues, the leaf on a tie
+  // Two picks a cycle from the heads of both queues, the leaf on a tie. The
+  // three possible sums are formed beside the compares, which keeps the
+  // adder off the path through the picks.
   always_comb begin
+    sum_leaves = leaf_count_q[0] + leaf_count_q[1];
+    sum_mixed  = leaf_count_q[0] + node_weight_q[0];
+    sum_nodes  = node_weight_q[0] + node_weight_q[1];
+
     first_leaf = leaf_valid_q[0] && (!node_valid_q[0] || (leaf_count_q[0] <= node_weight_q[0]));
     if (first_leaf) begin
       second_leaf = leaf_valid_q[1] && (!node_valid_q[0] || (leaf_count_q[1] <= node_weight_q[0]));
-      weight_first = leaf_count_q[0];
-      weight_second = second_leaf ? leaf_count_q[1] : node_weight_q[0];
     end else begin
       second_leaf = leaf_valid_q[0] && (!node_valid_q[1] || (leaf_count_q[0] <= node_weight_q[1]));
-      weight_first = node_weight_q[0];
-      weight_second = second_leaf ? leaf_count_q[0] : node_weight_q[1];
     end
-    weight_sum = weight_first + weight_second;
-    leaf_take  = 2'(first_leaf) + 2'(second_leaf);
-    node_take  = 2'd2 - leaf_take;
+
+    if (first_leaf && second_leaf) weight_sum = sum_leaves;
+    else if (first_leaf || second_leaf) weight_sum = sum_mixed;
+    else weight_sum = sum_nodes;
+    leaf_take = 2'(first_leaf) + 2'(second_leaf);
+    node_take = 2'd2 - leaf_take;
   end
 
   // The new node goes to the first free cell after the taken nodes leave
@@ -195,11 +210,21 @@ module ade_dfl_tree_build #(
     end
   end
 
+  // Steps at LIMIT-1: one per pair of overflowing leaves, at most the
+  // leaves there
   always_comb begin
-    code_run = (code_step_q == LEN_W'(1)) ? '0 :
-        ((code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1);
+    fix_batch = (fix_index == LEN_W'(LIMIT - 1));
+    fix_half  = (overflow_q + 1'b1) >> 1;
+    if (!fix_batch) fix_steps = NUM_W'(1);
+    else if (bl_count_q[LIMIT-1] < fix_half) fix_steps = bl_count_q[LIMIT-1];
+    else fix_steps = fix_half;
+    fix_drop = {fix_steps[NUM_W-2:0], 1'b0};
+  end
+
+  always_comb begin
+    code_run  = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
     cum_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
-    cum_run = cum_run_q + bl_count_q[cum_index];
+    cum_run   = cum_run_q + bl_count_q[cum_index];
   end
 
   // ==========================================================================
@@ -271,7 +296,7 @@ module ade_dfl_tree_build #(
             code_step_q <= LEN_W'(1);
             phase_q     <= PH_CODES;
           end else begin
-            overflow_q <= (overflow_q > NUM_W'(2)) ? overflow_q - NUM_W'(2) : '0;
+            overflow_q <= (overflow_q > fix_drop) ? overflow_q - fix_drop : '0;
           end
         end
 
@@ -375,52 +400,70 @@ module ade_dfl_tree_build #(
   // Depth pass, fix and code steps
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int k = 1; k <= LIMIT; k++) bl_count_q[k] <= '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
+      depth_q       <= '0;
+      level_nodes_q <= '0;
+      level_left_q  <= '0;
+      child_sum_q   <= '0;
+      code_run_q    <= '0;
+      cum_run_q     <= '0;
+    end else if (start) begin
+      for (int k = 0; k <= LIMIT; k++) bl_count_q[k] <= '0;
       depth_q       <= '0;
       level_nodes_q <= SYM_W'(1);
       level_left_q  <= SYM_W'(1);
       child_sum_q   <= '0;
       code_run_q    <= '0;
       cum_run_q     <= '0;
-    end
+    end else begin
+      if (phase_q == PH_FEW) bl_count_q[1] <= NUM_W'(2);
 
-    if (phase_q == PH_FEW) bl_count_q[1] <= NUM_W'(2);
-
-    if (phase_q == PH_DEPTH) begin
-      if (level_left == '0) begin
-        bl_count_q[level_index] <= bl_count_q[level_index] + level_leaves;
-        depth_q                 <= depth_q + 1'b1;
-        level_nodes_q           <= child_sum;
-        level_left_q            <= child_sum;
-        child_sum_q             <= '0;
-      end else begin
-        level_left_q <= level_left;
-        child_sum_q  <= child_sum;
-      end
-    end
-
-    // One leaf of the deepest length below the limit moves down a level,
-    // making room for two leaves there, and one leaf leaves the limit.
-    if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
-      for (int k = 1; k <= LIMIT; k++) begin
-        if (LEN_W'(k) == fix_index) begin
-          bl_count_q[k] <= bl_count_q[k] - 1'b1;
-        end else if (LEN_W'(k) == fix_index + 1'b1 && k == LIMIT) begin
-          bl_count_q[k] <= bl_count_q[k] + 1'b1;
-        end else if (LEN_W'(k) == fix_index + 1'b1) begin
-          bl_count_q[k] <= bl_count_q[k] + NUM_W'(2);
-        end else if (k == LIMIT) begin
-          bl_count_q[k] <= bl_count_q[k] - 1'b1;
+      if (phase_q == PH_DEPTH) begin
+        if (level_left == '0) begin
+          bl_count_q[level_index] <= bl_count_q[level_index] + level_leaves;
+          depth_q                 <= depth_q + 1'b1;
+          level_nodes_q           <= child_sum;
+          level_left_q            <= child_sum;
+          child_sum_q             <= '0;
+        end else begin
+          level_left_q <= level_left;
+          child_sum_q  <= child_sum;
         end
       end
-    end
 
+      // One leaf of the deepest length below the limit moves down a level,
+      // making room for two leaves there, and one leaf leaves the limit.
+      // While that length is LIMIT-1, the steps repeat with the same index,
+      // so they are taken together.
+      if (phase_q == PH_FIX && overflow_q != '0 && fix_found && fix_batch) begin
+        bl_count_q[LIMIT-1] <= bl_count_q[LIMIT-1] - fix_steps;
+        bl_count_q[LIMIT]   <= bl_count_q[LIMIT] + fix_steps;
+      end else if (phase_q == PH_FIX && overflow_q != '0 && fix_found) begin
+        for (int k = 1; k <= LIMIT; k++) begin
+          if (LEN_W'(k) == fix_index) begin
+            bl_count_q[k] <= bl_count_q[k] - 1'b1;
+          end else if (LEN_W'(k) == fix_index + 1'b1 && k == LIMIT) begin
+            bl_count_q[k] <= bl_count_q[k] + 1'b1;
+          end else if (LEN_W'(k) == fix_index + 1'b1) begin
+            bl_count_q[k] <= bl_count_q[k] + NUM_W'(2);
+          end else if (k == LIMIT) begin
+            bl_count_q[k] <= bl_count_q[k] - 1'b1;
+          end
+        end
+      end
+
+      if (phase_q == PH_CODES) begin
+        code_run_q <= code_run;
+        cum_run_q  <= cum_run;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (phase_q == PH_CODES) begin
-      code_run_q               <= code_run;
       next_code_q[code_step_q] <= code_run[LIMIT-1:0];
-      cum_run_q                <= cum_run;
       cum_q[cum_index]         <= cum_run;
     end
 
@@ -436,33 +479,45 @@ module ade_dfl_tree_build #(
   // The length of a symbol follows from its rank: the first bl_count[LIMIT]
   // ranks get LIMIT, the next bl_count[LIMIT-1] get LIMIT-1, and so on.
   always_comb begin
+    walk_rank    = '0;
+    walk_has_len = 1'b0;
+    for (int s = 0; s < SYMS; s++) begin
+      if (walk_sym == SYM_W'(s)) begin
+        walk_rank    = rank_q[s];
+        walk_has_len = has_len_q[s];
+      end
+    end
     walk_len = '0;
     for (int k = 1; k <= LIMIT; k++) begin
-      if (NUM_W'(rank_q[walk_sym]) < cum_q[k]) walk_len = walk_len + 1'b1;
+      if (NUM_W'(walk_rank_q) < cum_q[k]) walk_len = walk_len + 1'b1;
     end
-    if (!has_len_q[walk_sym]) walk_len = '0;
+    if (!walk_has_len_q) walk_len = '0;
   end
 
   always_comb begin
-    walk_code = next_code_q[(walk_len_q=='0)?LEN_W'(1) : walk_len_q];
+    walk_code = next_code_q[walk_len_q];
     for (int i = 0; i < LIMIT; i++) walk_code_rev[i] = walk_code[LIMIT-1-i];
     walk_shift = (LEN_W + 1)'(LIMIT) - (LEN_W + 1)'(walk_len_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rank_valid_q <= 1'b0;
       walk_valid_q <= 1'b0;
       code_valid_q <= 1'b0;
     end else begin
-      walk_valid_q <= walk_valid && (phase_q == PH_DONE);
+      rank_valid_q <= walk_valid && (phase_q == PH_DONE);
+      walk_valid_q <= rank_valid_q;
       code_valid_q <= walk_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    walk_len_q  <= walk_len;
-    code_len_q  <= walk_len_q;
-    code_bits_q <= (walk_len_q == '0) ? '0 : walk_code_rev >> walk_shift;
+    walk_rank_q    <= walk_rank;
+    walk_has_len_q <= walk_has_len;
+    walk_len_q     <= walk_len;
+    code_len_q     <= walk_len_q;
+    code_bits_q    <= (walk_len_q == '0) ? '0 : walk_code_rev >> walk_shift;
   end
 
   assign done       = (phase_q == PH_DONE);
