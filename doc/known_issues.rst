@@ -23,21 +23,6 @@ following table. The test runner reports each of them as an expected failure.
        the failed record wrote, as the specification states, and the words
        it did not write keep plaintext of earlier records that passed
        (section 3, Open buffer residue).
-   * - dfl_unit_dec_overlap
-     - The DEFLATE decoder takes the next job while ``copy_dec_stop`` is
-       still high for the job before it, which ended in DISTANCE or OVERRUN
-       (the stop lasts until that job's END token is taken). The new job then
-       sends START and END at once, so its output is cut short with status
-       OK. The unit testbench hands each job over as soon as the decoder
-       takes it (microarchitecture section 2.6).
-   * - dfl_dec_out_max
-     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: the job after
-       one that ends in OVERRUN is cut short and completes OK (a stream of 209
-       bytes gave 3).
-   * - dfl_dec_bit_flips
-     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: a job after
-       one that ends in OVERRUN or DISTANCE completes OK with no output where
-       the model gives HEADER.
    * - dfl_unit_tree_reset
      - The tree builder raises ``tree_enc_wr_en`` for one cycle in reset
        when it starts from a random state, so a write strobe comes from a

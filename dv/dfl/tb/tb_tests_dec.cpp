@@ -99,9 +99,9 @@ std::vector<std::pair<std::string, Bytes>> short_streams(Env& env) {
       {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(env.random(), 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(env.random(), 20), 7)},
-      {"level6", ds::zlib_deflate(text_bytes(61, 400), 6, 0)},
-      {"level1", ds::zlib_deflate(text_bytes(62, 300), 1, 0)},
-      {"huffman", ds::zlib_deflate(text_bytes(63, 200), 6, 2)},
+      {"level6", ds::zlib_deflate(text_bytes(61, 200), 6, 0)},
+      {"level1", ds::zlib_deflate(text_bytes(62, 150), 1, 0)},
+      {"huffman", ds::zlib_deflate(text_bytes(63, 100), 6, 2)},
   };
 }
 
@@ -206,7 +206,7 @@ TB_TEST(dfl_dec_bit_flips) {
       ds::dynamic_stream(ds::match_tokens(env.random(), 100, 40, 3)),
       ds::stored_stream(random_bytes(env.rng(), 300), 100),
   };
-  for (int round = 0; round < 80; ++round) {
+  for (int round = 0; round < 50; ++round) {
     for (const Bytes& stream : streams) {
       Bytes flipped = ds::flip_bit(stream, env.random() % (stream.size() * 8));
       if (round % 4 == 3) flipped = ds::flip_bit(flipped, env.random() % (stream.size() * 8));

@@ -33,7 +33,7 @@ BUILD_DEFS = $(shell sed -n 's/^+define+\(ADE_[A-Z_]*\)=\([0-9]*\).*/-D\1=\2/p' 
 CPP_SRCS  := $(HERE)/tb_dfl_dec.cpp \
              $(wildcard $(DV)/dfl/model/*.cpp) \
              $(DV)/tests/cases/dfl_streams.cpp \
-             $(DV)/tests/cases/corpus.cpp
+             $(DV)/tests/cases/dfl_corpus.cpp
 INCLUDES  := -I$(DV)/dfl/model -I$(DV)/tests/cases -I$(HERE)/..
 
 VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_dec \

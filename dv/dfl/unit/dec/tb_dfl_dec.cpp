@@ -15,7 +15,7 @@
 
 #include "Vtb_dfl_dec.h"
 #include "ade_dfl_model.h"
-#include "corpus.h"
+#include "dfl_corpus.h"
 #include "dfl_streams.h"
 #include "unit_known.h"
 #include "verilated.h"
@@ -214,10 +214,9 @@ class Bench {
   }
 
   // Runs the jobs to their ends, or for stop_after cycles when that is not
-  // zero; valid_p and ready_p set the input and token rates. Returns false on
-  // a hang.
-  // With serial set, a job is handed over only once the one before it has
-  // sent END and its done pulse.
+  // zero, and returns false on a hang. valid_p and ready_p set the input and
+  // token rates. With serial set, a job is handed over only once the one
+  // before it has sent END and its done pulse.
   bool run(std::vector<Job>& jobs, double valid_p, double ready_p, uint64_t seed, bool serial,
            uint64_t stop_after = 0) {
     const uint64_t first_cycle = cycle_;
@@ -447,9 +446,9 @@ static void add_zlib_jobs(std::vector<Job>& jobs) {
     Bytes data;
   };
   std::vector<Input> inputs = {
-      {"text300", ade::corpus_text(11, 300)},
-      {"text5k", ade::corpus_text(12, 5000)},
-      {"text12k", ade::corpus_text(13, 12000)},
+      {"text300", dfl::corpus_text(11, 300)},
+      {"text5k", dfl::corpus_text(12, 5000)},
+      {"text12k", dfl::corpus_text(13, 12000)},
       {"random3k", ds::random_bytes(14, 3000)},
       {"runs8k", ds::runs_bytes(15, 8000)},
       {"zeros20k", Bytes(20000, 0)},
@@ -511,7 +510,7 @@ static void add_chosen_jobs(std::vector<Job>& jobs) {
 }
 
 static void add_limit_jobs(std::vector<Job>& jobs) {
-  Bytes text = ade::corpus_text(31, 3000);
+  Bytes text = dfl::corpus_text(31, 3000);
   Bytes level6 = ds::zlib_deflate(text, 6, 0);
   Bytes stored = ds::stored_stream(text);
   for (uint32_t out_max : {0u, 1u, 7u, 8u, 9u, 100u, 2999u, 3000u}) {
@@ -540,7 +539,7 @@ static void add_framing_jobs(std::vector<Job>& jobs) {
   std::vector<std::pair<std::string, Bytes>> streams = {
       {"fixed", ds::fixed_stream(ds::match_tokens(41, 30, 20, 7))},
       {"stored", ds::stored_stream(ds::random_bytes(42, 61))},
-      {"level6", ds::zlib_deflate(ade::corpus_text(43, 900), 6, 0)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(43, 900), 6, 0)},
   };
   for (auto& stream : streams) {
     size_t beats = (stream.second.size() + 7) / 8;
@@ -559,9 +558,9 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"fixed", ds::fixed_stream(ds::match_tokens(51, 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(52, 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(53, 20), 7)},
-      {"level6", ds::zlib_deflate(ade::corpus_text(54, 200), 6, 0)},
-      {"level1", ds::zlib_deflate(ade::corpus_text(55, 150), 1, 0)},
-      {"huffman", ds::zlib_deflate(ade::corpus_text(56, 100), 6, 2)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(54, 200), 6, 0)},
+      {"level1", ds::zlib_deflate(dfl::corpus_text(55, 150), 1, 0)},
+      {"huffman", ds::zlib_deflate(dfl::corpus_text(56, 100), 6, 2)},
   };
   for (auto& item : shorts)
     for (size_t size = 1; size < item.second.size(); size++)
@@ -571,9 +570,9 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
   // Random bit flips
   std::mt19937_64 rng(seed);
   std::vector<std::pair<std::string, Bytes>> flips = {
-      {"level6", ds::zlib_deflate(ade::corpus_text(57, 2000), 6, 0)},
-      {"level9", ds::zlib_deflate(ade::corpus_text(58, 1500), 9, 0)},
-      {"fixed", ds::zlib_deflate(ade::corpus_text(59, 800), 6, 4)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(57, 2000), 6, 0)},
+      {"level9", ds::zlib_deflate(dfl::corpus_text(58, 1500), 9, 0)},
+      {"fixed", ds::zlib_deflate(dfl::corpus_text(59, 800), 6, 4)},
       {"stored", ds::stored_stream(ds::random_bytes(60, 300), 100)},
   };
   for (auto& item : flips)
@@ -586,14 +585,14 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
     }
 
   // Trailing bytes
-  Bytes base = ds::zlib_deflate(ade::corpus_text(61, 100), 6, 0);
+  Bytes base = ds::zlib_deflate(dfl::corpus_text(61, 100), 6, 0);
   for (size_t extra : {1, 2, 7, 8, 9, 17})
     jobs.push_back(stream_job("trailing_" + std::to_string(extra),
                               ds::append(base, Bytes(extra, 0)), dfl::ST_TRAILING));
 }
 
 static void add_perf_jobs(std::vector<Job>& jobs) {
-  Bytes text = ade::corpus_text(71, 65536);
+  Bytes text = dfl::corpus_text(71, 65536);
   Job level6 = stream_job("perf_level6_text", ds::zlib_deflate(text, 6, 0), dfl::ST_OK);
   level6.perf = true;
   jobs.push_back(level6);
