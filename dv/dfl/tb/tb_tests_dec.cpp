@@ -183,6 +183,29 @@ TB_TEST(dfl_dec_status_codes) {
 }
 
 // ============================================================================
+// Backpressure
+// ============================================================================
+
+TB_TEST(dfl_dec_backpressure) {
+  std::vector<Known> known;
+  const int first_id = static_cast<int>(env.job_count());
+  for (const auto& rates : {std::make_pair(0.3, 0.2), std::make_pair(1.0, 0.1), std::make_pair(0.1, 1.0)}) {
+    set_backpressure(env, rates.first, rates.second);
+    for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
+      const Bytes text = text_bytes(env.random() % 1000, 1500);
+      known.push_back({env.decompress(ds::zlib_deflate(text, setting.level, setting.strategy), kOutMaxAll),
+                       text, std::string("backpressure/") + setting.name});
+    }
+    env.decompress(ds::zlib_deflate(text_bytes(111, 2000), 6, 0), 1000);
+    env.decompress(ds::truncate(ds::zlib_deflate(text_bytes(112, 2000), 6, 0), 300), kOutMaxAll);
+    env.decompress(ds::window_stream(env.random(), 600, 601, 5, nullptr), kOutMaxAll);
+    env.run_until_idle();
+  }
+  check_known(env, known);
+  dump_mismatches(env, first_id);
+}
+
+// ============================================================================
 // Hostile input
 // ============================================================================
 
@@ -336,6 +359,11 @@ TB_TEST(dfl_dec_out_max) {
   }
   intended.push_back({env.decompress(match, 204), dfl::ST_OVERRUN, "match_then_literal"});
   intended.push_back({env.decompress(match, 209), dfl::ST_OK, "match_exact"});
+
+  // A short stream that expands far past its limit
+  const Bytes zeros = ds::zlib_deflate(Bytes(200000, 0), 9, 0);
+  intended.push_back({env.decompress(zeros, 65536), dfl::ST_OVERRUN, "expand_64k"});
+  intended.push_back({env.decompress(zeros, 199999), dfl::ST_OVERRUN, "expand_one_short"});
 
   // Nothing to send fits a limit of zero
   intended.push_back({env.decompress(ds::fixed_stream({}), 0), dfl::ST_OK, "empty_zero"});

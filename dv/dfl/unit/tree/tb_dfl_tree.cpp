@@ -85,6 +85,68 @@ static int tree_depth(const Counts& counts) {
   return nodes.front().depth;
 }
 
+// Code lengths by the steps of the specification, written apart from the
+// model so that the two can be held against each other
+static std::vector<uint8_t> spec_lengths(const Counts& counts, int limit) {
+  int size = counts.size();
+  std::vector<uint8_t> lengths(size, 0);
+  std::vector<int> order;
+  for (int s = 0; s < size; s++)
+    if (counts[s]) order.push_back(s);
+  if (order.size() < 2) {
+    int other = (order.empty() || order[0] != 0) ? 0 : 1;
+    if (order.empty()) {
+      lengths[0] = lengths[1] = 1;
+    } else {
+      lengths[order[0]] = 1;
+      lengths[other] = 1;
+    }
+    return lengths;
+  }
+  std::stable_sort(order.begin(), order.end(),
+                   [&](int a, int b) { return counts[a] < counts[b]; });
+
+  // Two-queue tree; nodes 0..n-1 are the sorted leaves
+  int leaves = order.size();
+  std::vector<uint64_t> weight;
+  std::vector<int> parent(leaves, -1);
+  for (int s : order) weight.push_back(counts[s]);
+  size_t leaf = 0, node = leaves;
+  auto take = [&]() {
+    bool use_leaf = leaf < (size_t)leaves && (node >= weight.size() || weight[leaf] <= weight[node]);
+    return use_leaf ? int(leaf++) : int(node++);
+  };
+  while ((leaves - leaf) + (weight.size() - node) > 1) {
+    int a = take();
+    int b = take();
+    parent.push_back(-1);
+    parent[a] = parent[b] = weight.size();
+    weight.push_back(weight[a] + weight[b]);
+  }
+
+  // Depths, counts per length and the overflow fix
+  std::vector<int> depth(weight.size(), 0);
+  for (int n = weight.size() - 2; n >= 0; n--) depth[n] = depth[parent[n]] + 1;
+  std::vector<int> bl_count(limit + 1, 0);
+  int overflow = 0;
+  for (size_t n = 0; n + 1 < weight.size(); n++) {
+    if (depth[n] > limit) overflow++;
+    if ((int)n < leaves) bl_count[std::min(depth[n], limit)]++;
+  }
+  while (overflow > 0) {
+    int k = limit - 1;
+    while (bl_count[k] == 0) k--;
+    bl_count[k]--;
+    bl_count[k + 1] += 2;
+    bl_count[limit]--;
+    overflow -= 2;
+  }
+  size_t at = 0;
+  for (int length = limit; length >= 1; length--)
+    for (int i = 0; i < bl_count[length]; i++) lengths[order[at++]] = length;
+  return lengths;
+}
+
 // Code-length symbol counts of the run-length coding of both length lists
 static Counts clen_counts(const std::vector<uint8_t>& litlen_len, const std::vector<uint8_t>& dist_len) {
   int hlit = 257, hdist = 1;
@@ -144,6 +206,7 @@ struct Block {
   bool overflow_litlen = false;
   bool overflow_dist = false;
   bool overflow_clen = false;
+  bool model_agrees = true;
 
   // Seen
   uint64_t accept_cycle = 0;
@@ -426,11 +489,13 @@ static std::vector<Block> directed_blocks(uint64_t seed) {
   // distances on a scaled Fibonacci run; and every symbol with the
   // literal/length alphabet past the limit, which needs more pieces than a
   // block can hold, so its byte count is the block size.
-  Block deep_litlen;
-  deep_litlen.kind = "deep_litlen";
-  deep_litlen.litlen = fibonacci_counts(kLitlen, 18, gen.rng(), 0, 256, 2);
-  for (int s = 0; s < 256; s++) deep_litlen.bytes += deep_litlen.litlen[s];
-  if (deep_litlen.bytes <= kBlockBytes) list.push_back(deep_litlen);
+  for (int terms : {16, 17, 18}) {
+    Block deep_litlen;
+    deep_litlen.kind = "deep_litlen_" + std::to_string(terms);
+    deep_litlen.litlen = fibonacci_counts(kLitlen, terms, gen.rng(), 0, 256, 2);
+    for (int s = 0; s < 256; s++) deep_litlen.bytes += deep_litlen.litlen[s];
+    if (deep_litlen.bytes <= kBlockBytes) list.push_back(deep_litlen);
+  }
 
   Block deep_dist;
   deep_dist.kind = "deep_dist_all";
@@ -714,22 +779,40 @@ class Bench {
   }
 
   void check_entries(const std::string& where, const Entry* entries, int size,
-                     const std::vector<uint8_t>& lengths, const std::vector<uint16_t>& codes) {
+                     const std::vector<uint8_t>& lengths, const std::vector<uint16_t>& codes,
+                     bool dynamic) {
+    int first = -1;
+    std::string lengths_differ;
     for (int s = 0; s < size; s++) {
       const Entry& entry = entries[s];
       uint8_t length = s < (int)lengths.size() ? lengths[s] : 0;
       uint16_t code = s < (int)codes.size() ? codes[s] : 0;
       bool ok = length ? entry.written && entry.bits == length && entry.code == code
                        : !entry.written || entry.bits == 0;
-      if (!ok) {
-        char text[160];
-        snprintf(text, sizeof(text), "%s symbol %d: code %04x bits %d%s, expected %04x bits %d",
-                 where.c_str(), s, entry.code, entry.bits, entry.written ? "" : " (not written)",
-                 code, length);
-        fail(text);
-        return;
-      }
+      if (!ok && first < 0) first = s;
+      uint8_t bits = entry.written ? entry.bits : 0;
+      if (bits != length && lengths_differ.size() < 120)
+        lengths_differ += " " + std::to_string(s) + ":" + std::to_string(bits) + "/" + std::to_string(length);
     }
+    // A dynamic code with two or more lengths must fill the code space exactly
+    uint64_t space = 0;
+    int used = 0;
+    for (int s = 0; s < size; s++)
+      if (entries[s].written && entries[s].bits) {
+        space += 1ull << (15 - std::min<int>(entries[s].bits, 15));
+        used++;
+      }
+    if (dynamic && used > 1 && space != (1ull << 15))
+      fail(where + ": the lengths written are " + (space > (1ull << 15) ? "over-subscribed" : "incomplete") +
+           " (" + std::to_string(space) + " of 32768)");
+    if (first < 0) return;
+    const Entry& entry = entries[first];
+    char text[200];
+    snprintf(text, sizeof(text), "%s symbol %d: code %04x bits %d%s, expected %04x bits %d", where.c_str(),
+             first, entry.code, entry.bits, entry.written ? "" : " (not written)",
+             first < (int)codes.size() ? codes[first] : 0, first < (int)lengths.size() ? lengths[first] : 0);
+    fail(text);
+    if (!lengths_differ.empty()) printf("  lengths seen/expected:%s\n", lengths_differ.c_str());
   }
 
   void check_desc(Block& block, size_t index) {
@@ -756,8 +839,9 @@ class Bench {
         fail(text);
       } else if (btype != 0) {
         check_entries(where + " LITLEN", tables.litlen, kLitlen, block.plan.litlen_len,
-                      block.plan.litlen_code);
-        check_entries(where + " DIST", tables.dist, kDist, block.plan.dist_len, block.plan.dist_code);
+                      block.plan.litlen_code, btype == 2);
+        check_entries(where + " DIST", tables.dist, kDist, block.plan.dist_len, block.plan.dist_code,
+                      btype == 2);
       }
       if (btype == 2 && block.plan.btype == 2) {
         size_t count = top_->enc_desc_hdr_count;
@@ -830,6 +914,9 @@ static void plan_blocks(std::vector<Block>& blocks) {
     std::vector<uint8_t> ll = dfl::code_lengths(block.litlen, 15);
     std::vector<uint8_t> dl = dfl::code_lengths(block.dist, 15);
     block.overflow_clen = tree_depth(clen_counts(ll, dl)) > 7;
+    block.model_agrees = ll == spec_lengths(block.litlen, 15) && dl == spec_lengths(block.dist, 15);
+    std::vector<uint32_t> clen = clen_counts(ll, dl);
+    block.model_agrees = block.model_agrees && dfl::code_lengths(clen, 7) == spec_lengths(clen, 7);
   }
 }
 
@@ -868,6 +955,13 @@ int main(int argc, char** argv) {
          "position %d\n",
          blocks.size(), types[0], types[1], types[2], aborts, deep_litlen, deep_dist, deep_clen,
          no_dist, single, bit_position);
+  int model_disagree = 0;
+  for (const Block& block : blocks)
+    if (!block.abort && !block.model_agrees) {
+      if (model_disagree++ < 5)
+        printf("FAIL model: block %s, the model's code lengths differ from the specification's steps\n",
+               block.kind.c_str());
+    }
   if (plusarg(argc, argv, "+verbose=", 0))
     for (const Block& block : blocks)
       if (!block.abort)
@@ -883,7 +977,7 @@ int main(int argc, char** argv) {
   std::set<std::string> known;
   for (int i = 1; i < argc; i++)
     if (!strncmp(argv[i], "+known=", 7)) known = read_known_failures(argv[i] + 7);
-  int unexpected = missing ? 1 : 0;
+  int unexpected = (missing ? 1 : 0) + (model_disagree ? 1 : 0);
   int expected = 0;
   auto verdict = [&](const char* name, int failed, const std::string& detail) {
     bool listed = known.count(name) > 0;
