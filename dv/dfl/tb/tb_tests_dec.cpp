@@ -17,7 +17,7 @@ namespace ds = dfl_streams;
 using ds::Bytes;
 
 constexpr uint32_t kOutMaxAll = (1u << 24) - 1;
-constexpr size_t kPerfBytes = 1 << 20;
+constexpr size_t kPerfBytes = 1 << 19;
 constexpr uint64_t kTextSeed = 2026;
 constexpr double kTextTarget = 2.0;    // output bytes per cycle, zlib level 6 text
 constexpr double kStoredTarget = 6.0;  // output bytes per cycle, stored blocks

@@ -8,14 +8,14 @@ module tb_dfl_tree
     input logic clk,
     input logic rst_n,
 
-    input  logic                   blk_tree_valid,
-    output logic                   blk_tree_ready,
-    input  logic                   blk_desc_buffer,
-    input  logic                   blk_desc_final,
-    input  logic                   blk_desc_abort,
-    input  logic [  BLK_LEN_W-1:0] blk_desc_bytes,
-    input  logic [  SEQ_CNT_W-1:0] blk_desc_seq_count,
-    output logic                   tree_blk_count_buf,
+    input  logic                         blk_tree_valid,
+    output logic                         blk_tree_ready,
+    input  logic                         blk_desc_buffer,
+    input  logic                         blk_desc_final,
+    input  logic                         blk_desc_abort,
+    input  logic [        BLK_LEN_W-1:0] blk_desc_bytes,
+    input  logic [        SEQ_CNT_W-1:0] blk_desc_seq_count,
+    output logic                         tree_blk_count_buf,
     input  logic [LITLEN_SYMS*CNT_W-1:0] litlen_count_flat,
     input  logic [  DIST_SYMS*CNT_W-1:0] dist_count_flat,
 
@@ -26,26 +26,26 @@ module tb_dfl_tree
     output logic [     CODE_W-1:0] tree_enc_wr_code,
     output logic [CODE_BITS_W-1:0] tree_enc_wr_bits,
 
-    output logic                   tree_enc_valid,
-    input  logic                   tree_enc_ready,
-    output logic                   enc_desc_set,
-    output logic                   enc_desc_buffer,
-    output logic [            1:0] enc_desc_btype,
-    output logic                   enc_desc_final,
-    output logic                   enc_desc_abort,
-    output logic [  BLK_LEN_W-1:0] enc_desc_bytes,
-    output logic [  SEQ_CNT_W-1:0] enc_desc_seq_count,
-    output logic [   HDR_ADDR_W:0] enc_desc_hdr_count,
+    output logic                 tree_enc_valid,
+    input  logic                 tree_enc_ready,
+    output logic                 enc_desc_set,
+    output logic                 enc_desc_buffer,
+    output logic [          1:0] enc_desc_btype,
+    output logic                 enc_desc_final,
+    output logic                 enc_desc_abort,
+    output logic [BLK_LEN_W-1:0] enc_desc_bytes,
+    output logic [SEQ_CNT_W-1:0] enc_desc_seq_count,
+    output logic [ HDR_ADDR_W:0] enc_desc_hdr_count,
 
     input logic enc_tree_set_free,
     input logic enc_tree_set_free_id
 );
 
-  blk_desc_t                                 blk_tree_desc;
-  enc_desc_t                                 tree_enc_desc;
-  table_e                                    tree_enc_wr_table_e;
-  logic      [LITLEN_SYMS-1:0][   CNT_W-1:0] blk_tree_litlen_count;
-  logic      [  DIST_SYMS-1:0][   CNT_W-1:0] blk_tree_dist_count;
+  blk_desc_t                              blk_tree_desc;
+  enc_desc_t                              tree_enc_desc;
+  table_e                                 tree_enc_wr_table_e;
+  logic      [LITLEN_SYMS-1:0][CNT_W-1:0] blk_tree_litlen_count;
+  logic      [  DIST_SYMS-1:0][CNT_W-1:0] blk_tree_dist_count;
 
   // Struct packing
   always_comb begin
