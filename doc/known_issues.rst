@@ -23,21 +23,14 @@ following table. The test runner reports each of them as an expected failure.
        the failed record wrote, as the specification states, and the words
        it did not write keep plaintext of earlier records that passed
        (section 3, Open buffer residue).
-   * - dfl_unit_dec_overlap
-     - The DEFLATE decoder takes the next job while ``copy_dec_stop`` is
-       still high for the job before it, which ended in DISTANCE or OVERRUN
-       (the stop lasts until that job's END token is taken). The new job then
-       sends START and END at once, so its output is cut short with status
-       OK. The unit testbench hands each job over as soon as the decoder
-       takes it (microarchitecture section 2.6).
-   * - dfl_dec_out_max
-     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: the job after
-       one that ends in OVERRUN is cut short and completes OK (a stream of 209
-       bytes gave 3).
-   * - dfl_dec_bit_flips
-     - Fails by the decoder fault of ``dfl_unit_dec_overlap``: a job after
-       one that ends in OVERRUN or DISTANCE completes OK with no output where
-       the model gives HEADER.
+   * - dfl_unit_tree_slow
+     - A literal/length alphabet whose Huffman tree is 18 deep (literal
+       counts 1, 2, 3, 5 and on to 2,584, with end of block 1) gets one length
+       of 14 where the steps of specification section 5.4 give 15. The code
+       written is over-subscribed, so zlib's inflate would refuse the block.
+       Trees 16 and 17 deep are coded as specified.
+   * - dfl_unit_tree_fast
+     - The same block as ``dfl_unit_tree_slow``, run at full rate.
    * - dfl_unit_tree_reset
      - The tree builder raises ``tree_enc_wr_en`` for one cycle in reset
        when it starts from a random state, so a write strobe comes from a

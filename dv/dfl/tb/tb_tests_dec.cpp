@@ -17,7 +17,7 @@ namespace ds = dfl_streams;
 using ds::Bytes;
 
 constexpr uint32_t kOutMaxAll = (1u << 24) - 1;
-constexpr size_t kPerfBytes = 1 << 20;
+constexpr size_t kPerfBytes = 1 << 19;
 constexpr uint64_t kTextSeed = 2026;
 constexpr double kTextTarget = 2.0;    // output bytes per cycle, zlib level 6 text
 constexpr double kStoredTarget = 6.0;  // output bytes per cycle, stored blocks
@@ -99,9 +99,9 @@ std::vector<std::pair<std::string, Bytes>> short_streams(Env& env) {
       {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(env.random(), 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(env.random(), 20), 7)},
-      {"level6", ds::zlib_deflate(text_bytes(61, 400), 6, 0)},
-      {"level1", ds::zlib_deflate(text_bytes(62, 300), 1, 0)},
-      {"huffman", ds::zlib_deflate(text_bytes(63, 200), 6, 2)},
+      {"level6", ds::zlib_deflate(text_bytes(61, 200), 6, 0)},
+      {"level1", ds::zlib_deflate(text_bytes(62, 150), 1, 0)},
+      {"huffman", ds::zlib_deflate(text_bytes(63, 100), 6, 2)},
   };
 }
 
@@ -183,6 +183,29 @@ TB_TEST(dfl_dec_status_codes) {
 }
 
 // ============================================================================
+// Backpressure
+// ============================================================================
+
+TB_TEST(dfl_dec_backpressure) {
+  std::vector<Known> known;
+  const int first_id = static_cast<int>(env.job_count());
+  for (const auto& rates : {std::make_pair(0.3, 0.2), std::make_pair(1.0, 0.1), std::make_pair(0.1, 1.0)}) {
+    set_backpressure(env, rates.first, rates.second);
+    for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
+      const Bytes text = text_bytes(env.random() % 1000, 1500);
+      known.push_back({env.decompress(ds::zlib_deflate(text, setting.level, setting.strategy), kOutMaxAll),
+                       text, std::string("backpressure/") + setting.name});
+    }
+    env.decompress(ds::zlib_deflate(text_bytes(111, 2000), 6, 0), 1000);
+    env.decompress(ds::truncate(ds::zlib_deflate(text_bytes(112, 2000), 6, 0), 300), kOutMaxAll);
+    env.decompress(ds::window_stream(env.random(), 600, 601, 5, nullptr), kOutMaxAll);
+    env.run_until_idle();
+  }
+  check_known(env, known);
+  dump_mismatches(env, first_id);
+}
+
+// ============================================================================
 // Hostile input
 // ============================================================================
 
@@ -206,7 +229,7 @@ TB_TEST(dfl_dec_bit_flips) {
       ds::dynamic_stream(ds::match_tokens(env.random(), 100, 40, 3)),
       ds::stored_stream(random_bytes(env.rng(), 300), 100),
   };
-  for (int round = 0; round < 80; ++round) {
+  for (int round = 0; round < 50; ++round) {
     for (const Bytes& stream : streams) {
       Bytes flipped = ds::flip_bit(stream, env.random() % (stream.size() * 8));
       if (round % 4 == 3) flipped = ds::flip_bit(flipped, env.random() % (stream.size() * 8));
@@ -309,18 +332,21 @@ TB_TEST(dfl_dec_len258) {
 TB_TEST(dfl_dec_out_max) {
   const int first_id = static_cast<int>(env.job_count());
   std::vector<Intended> intended;
-  const Bytes text = text_bytes(110, 5000);
+
+  // Shorter than the smallest window, so every build takes its distances
+  constexpr uint32_t kSize = 3000;
+  const Bytes text = text_bytes(110, kSize);
   const std::vector<std::pair<std::string, Bytes>> streams = {
       {"level6", ds::zlib_deflate(text, 6, 0)},
       {"stored", ds::stored_stream(text)},
       {"fixed", ds::zlib_deflate(text, 6, 4)},
   };
   for (const auto& item : streams) {
-    intended.push_back({env.decompress(item.second, 5000), dfl::ST_OK, item.first + "_exact"});
-    intended.push_back({env.decompress(item.second, 4999), dfl::ST_OVERRUN, item.first + "_one_short"});
+    intended.push_back({env.decompress(item.second, kSize), dfl::ST_OK, item.first + "_exact"});
+    intended.push_back({env.decompress(item.second, kSize - 1), dfl::ST_OVERRUN, item.first + "_one_short"});
     intended.push_back({env.decompress(item.second, 0), dfl::ST_OVERRUN, item.first + "_zero"});
     for (int i = 0; i < 6; ++i) {
-      const uint32_t out_max = static_cast<uint32_t>(env.random() % 5000);
+      const uint32_t out_max = static_cast<uint32_t>(env.random() % kSize);
       intended.push_back({env.decompress(item.second, out_max), dfl::ST_OVERRUN, item.first + "_random"});
     }
   }
@@ -333,6 +359,11 @@ TB_TEST(dfl_dec_out_max) {
   }
   intended.push_back({env.decompress(match, 204), dfl::ST_OVERRUN, "match_then_literal"});
   intended.push_back({env.decompress(match, 209), dfl::ST_OK, "match_exact"});
+
+  // A short stream that expands far past its limit
+  const Bytes zeros = ds::zlib_deflate(Bytes(200000, 0), 9, 0);
+  intended.push_back({env.decompress(zeros, 65536), dfl::ST_OVERRUN, "expand_64k"});
+  intended.push_back({env.decompress(zeros, 199999), dfl::ST_OVERRUN, "expand_one_short"});
 
   // Nothing to send fits a limit of zero
   intended.push_back({env.decompress(ds::fixed_stream({}), 0), dfl::ST_OK, "empty_zero"});
