@@ -45,37 +45,47 @@ module ade_dfl_enc
 );
 
   localparam int OP_DEPTH = 6;
-  localparam int WORD_DEPTH = OP_DEPTH + 3;
+  localparam int WORD_DEPTH = 10;
   localparam int CHUNK_DEPTH = 12;
   localparam int CHUNK_CREDIT_W = 4;
 
-  logic                               gen_op_valid;
-  logic                               gen_op_ready;
-  enc_op_t                            gen_op;
-  logic                               op_valid;
-  logic                               op_pop;
-  logic    [$bits(enc_op_t)-1:0]      op_data;
-  enc_op_t                            op_head;
+  logic                                gen_op_valid;
+  logic                                gen_op_ready;
+  enc_op_t                             gen_op;
+  logic                                op_valid;
+  logic                                op_pop;
+  logic    [$bits(enc_op_t)-1:0]       op_data;
+  enc_op_t                             op_head;
 
-  logic                               word_valid_q;
-  logic                               word_in_ready;
-  logic                               word_valid;
-  logic                               word_pop;
-  logic    [               63:0]      word_head;
-  logic    [               63:0]      last_word_q;
-  logic    [               31:0][7:0] window;
-  logic    [                3:0][7:0] lits;
+  logic                                word_valid_q;
+  logic                                word_wr_sel_q;
+  logic                                word_rd_sel_q;
+  logic    [                1:0]       word_push;
+  logic    [                1:0]       word_in_ready;
+  logic    [                1:0]       word_out_valid;
+  logic    [                1:0]       word_out_pop;
+  logic    [                1:0][63:0] word_out;
+  logic    [                1:0]       words_popped;
+  logic                                first_valid;
+  logic                                second_valid;
+  logic    [               63:0]       first_word;
+  logic    [               63:0]       second_word;
+  logic    [               63:0]       window_low;
+  logic    [               63:0]       window_high;
+  logic    [               63:0]       last_word_q;
+  logic    [               31:0][ 7:0] window;
+  logic    [                3:0][ 7:0] lits;
 
-  logic    [ CHUNK_CREDIT_W-1:0]      chunk_credit_q;
-  logic                               chunk_push;
-  logic                               chunk_in_ready;
-  chunk_t                             chunk_in;
-  logic                               chunk_valid;
-  logic                               chunk_pop;
-  logic                               next_valid_q;
-  chunk_t                             next_chunk_q;
-  logic                               next_take;
-  logic    [ $bits(chunk_t)-1:0]      chunk_data;
+  logic    [ CHUNK_CREDIT_W-1:0]       chunk_credit_q;
+  logic                                chunk_push;
+  logic                                chunk_in_ready;
+  chunk_t                              chunk_in;
+  logic                                chunk_valid;
+  logic                                chunk_pop;
+  logic                                next_valid_q;
+  chunk_t                              next_chunk_q;
+  logic                                next_take;
+  logic    [ $bits(chunk_t)-1:0]       chunk_data;
 
   // ==========================================================================
   // Op stream
@@ -98,7 +108,7 @@ module ade_dfl_enc
       .enc_blk_byte_rd_addr(enc_blk_byte_rd_addr),
       .enc_blk_release     (enc_blk_release),
       .enc_blk_release_buf (enc_blk_release_buf),
-      .word_pop            (word_pop),
+      .words_popped        (words_popped),
       .op_valid            (gen_op_valid),
       .op_ready            (gen_op_ready),
       .op                  (gen_op)
@@ -128,49 +138,83 @@ module ade_dfl_enc
   // Byte store words
   // ==========================================================================
 
-  // Read data is pushed in the cycle after each read. The generator holds a
-  // credit for every entry, so the FIFO never refuses a word.
+  // Read data is pushed in the cycle after each read, into two queues that
+  // take alternate words, so an op can pop two. The generator holds a credit
+  // for every word, so the queues never refuse one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_q <= 1'b0;
+      word_valid_q  <= 1'b0;
+      word_wr_sel_q <= 1'b0;
     end else begin
       word_valid_q <= enc_blk_byte_rd_en;
+      if (word_valid_q) word_wr_sel_q <= !word_wr_sel_q;
     end
   end
 
-  ade_fifo #(
-      .WIDTH(64),
-      .DEPTH(WORD_DEPTH)
-  ) u_word_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (word_valid_q),
-      .in_ready (word_in_ready),
-      .in_data  (blk_enc_byte_rd_data),
-      .out_valid(word_valid),
-      .out_ready(word_pop),
-      .out_data (word_head),
-      // The FIFO checker covers the count.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  for (genvar queue = 0; queue < 2; queue++) begin : g_word
+    assign word_push[queue] = word_valid_q && (word_wr_sel_q == queue[0]);
+
+    ade_fifo #(
+        .WIDTH(64),
+        .DEPTH(WORD_DEPTH / 2 + 1)
+    ) u_word_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (word_push[queue]),
+        .in_ready (word_in_ready[queue]),
+        .in_data  (blk_enc_byte_rd_data),
+        .out_valid(word_out_valid[queue]),
+        .out_ready(word_out_pop[queue]),
+        .out_data (word_out[queue]),
+        // The FIFO checker covers the count.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign first_valid  = word_out_valid[word_rd_sel_q];
+  assign second_valid = word_out_valid[!word_rd_sel_q];
+  assign first_word   = word_out[word_rd_sel_q];
+  assign second_word  = word_out[!word_rd_sel_q];
 
   // ==========================================================================
   // Op issue
   // ==========================================================================
 
-  // An op leaves the queue when its word has arrived and the chunk FIFO has
-  // a place for it, counted over the ops still in the symbol pipeline.
-  assign op_pop   = op_valid && (!op_head.new_word || word_valid) && (chunk_credit_q != '0);
-  assign word_pop = op_pop && op_head.new_word;
-
-  always_ff @(posedge clk) begin
-    if (word_pop) last_word_q <= word_head;
+  // An op leaves the queue when its words have arrived and the chunk FIFO
+  // has a place for it, counted over the ops still in the symbol pipeline.
+  always_comb begin
+    case (op_head.new_words)
+      2'd0:    op_pop = op_valid;
+      2'd1:    op_pop = op_valid && first_valid;
+      default: op_pop = op_valid && first_valid && second_valid;
+    endcase
+    if (chunk_credit_q == '0) op_pop = 1'b0;
   end
 
-  // Literal window: the last word read, then the word popped with the op
-  assign window = {128'd0, word_head, last_word_q};
+  assign words_popped = op_pop ? op_head.new_words : 2'd0;
+  assign word_out_pop[0] = (words_popped == 2'd2) || ((words_popped == 2'd1) && !word_rd_sel_q);
+  assign word_out_pop[1] = (words_popped == 2'd2) || ((words_popped == 2'd1) && word_rd_sel_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_rd_sel_q <= 1'b0;
+    end else if (words_popped == 2'd1) begin
+      word_rd_sel_q <= !word_rd_sel_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (words_popped == 2'd1) last_word_q <= first_word;
+    if (words_popped == 2'd2) last_word_q <= second_word;
+  end
+
+  // Literal window: with two words popped, both of them, else the last word
+  // read and the word popped, if any
+  assign window_low  = (op_head.new_words == 2'd2) ? first_word : last_word_q;
+  assign window_high = (op_head.new_words == 2'd2) ? second_word : first_word;
+  assign window      = {128'd0, window_high, window_low};
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -208,7 +252,7 @@ module ade_dfl_enc
       .in_valid         (op_pop),
       .in_op            (op_head),
       .in_lits          (lits),
-      .in_word          (word_head),
+      .in_word          (first_word),
       .chunk_valid      (chunk_push),
       .chunk            (chunk_in),
       .set_free         (enc_tree_set_free),

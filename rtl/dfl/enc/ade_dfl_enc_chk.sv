@@ -26,17 +26,19 @@ module ade_dfl_enc_chk
     input logic enc_tree_set_free_id,
     input logic enc_blk_release,
 
-    input logic word_valid_q,
-    input logic word_in_ready,
-    input logic chunk_push,
-    input logic chunk_in_ready,
-    input logic op_pop,
-    input logic word_pop,
-    input logic word_valid,
+    input logic [1:0] word_push,
+    input logic [1:0] word_in_ready,
+    input logic       chunk_push,
+    input logic       chunk_in_ready,
+    input logic       op_pop,
+    input logic [1:0] word_out_pop,
+    input logic [1:0] word_out_valid,
 
     input logic [3:0] chunk_credit_q,
     input logic [8:0] pack_fill_q,
     input logic [1:0] pack_state_q,
+    input logic [1:0] addr_push,
+    input logic [1:0] addr_ready,
     input logic       seqf_push,
     input logic       seqf_in_ready,
     input logic       enc_ctl_done
@@ -114,13 +116,15 @@ module ade_dfl_enc_chk
   // ==========================================================================
 
   a_word_room :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid_q |-> word_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (word_push & ~word_in_ready) == '0);
 
   a_chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n) chunk_push |-> chunk_in_ready);
 
   a_word_present :
-  assert property (@(posedge clk) disable iff (!rst_n) word_pop |-> word_valid && op_pop);
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (word_out_pop != '0) |-> op_pop && ((word_out_pop & ~word_out_valid) == '0));
 
   // ==========================================================================
   // Table sets
@@ -166,6 +170,9 @@ module ade_dfl_enc_chk
   a_chunk_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) chunk_credit_q <= 4'(CHUNK_DEPTH));
 
+  a_addr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (addr_push & ~addr_ready) == '0);
+
   a_seq_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) seqf_push |-> seqf_in_ready);
 
@@ -180,7 +187,7 @@ module ade_dfl_enc_chk
 
   a_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) enc_ctl_done |-> $past(
-      deflate_out_tvalid && deflate_out_tready && deflate_out_tlast
+      deflate_out_tvalid && deflate_out_tready && deflate_out_tlast, 2
   ));
 
   // ==========================================================================
@@ -215,6 +222,8 @@ bind ade_dfl_enc ade_dfl_enc_chk u_chk (
     .*,
     .pack_fill_q  (u_pack.fill_q),
     .pack_state_q (u_pack.state_q),
+    .addr_push    (u_gen.addr_push),
+    .addr_ready   (u_gen.addr_ready),
     .seqf_push    (u_gen.r2_valid_q),
     .seqf_in_ready(u_gen.seqf_in_ready)
 );

@@ -6,7 +6,7 @@ module ade_dfl_enc_gen
   import ade_dfl_pkg::*;
   import ade_dfl_enc_pkg::*;
 #(
-    parameter int SEQ_FIFO_DEPTH = 6,
+    parameter int SEQ_FIFO_DEPTH = 8,
     parameter int WORD_CREDITS   = 6
 ) (
     input logic clk,
@@ -26,7 +26,7 @@ module ade_dfl_enc_gen
     output logic                  enc_blk_release,
     output logic                  enc_blk_release_buf,
 
-    input  logic word_pop,
+    input  logic [1:0] words_popped,
     output logic    op_valid,
     input  logic    op_ready,
     output enc_op_t op
@@ -34,6 +34,7 @@ module ade_dfl_enc_gen
 
   localparam int SEQ_ENTRY_W = 3 * BLK_LEN_W + DIST_W;
   localparam int CREDIT_W = 4;
+  localparam int ADDR_DEPTH = WORD_CREDITS / 2 + 1;
 
   typedef enum logic [3:0] {
     GEN_IDLE,
@@ -65,6 +66,7 @@ module ade_dfl_enc_gen
   logic       [ SEQ_ADDR_W-1:0] fetch_addr_q;
   logic       [  SEQ_CNT_W-1:0] fetch_left_q;
   logic       [   CREDIT_W-1:0] seq_credit_q;
+  logic                         seqf_pop_q;
   logic                         fetch_issue;
   logic                         r1_valid_q;
   logic                         r2_valid_q;
@@ -98,14 +100,21 @@ module ade_dfl_enc_gen
   logic       [ BLK_WORD_W-1:0] first_word;
   logic                         spans;
   logic                         have_first;
-  logic                         need_nop;
-  logic                         seq_new_word;
-  logic       [ BLK_WORD_W-1:0] seq_read_word;
+  logic       [            1:0] seq_new_words;
 
   // Word reads
   logic       [   CREDIT_W-1:0] word_credit_q;
-  logic                         word_issue;
-  logic       [ BLK_WORD_W-1:0] word_addr;
+  logic       [            1:0] word_issue;
+  logic       [ BLK_WORD_W-1:0] word_addr       [2];
+  logic       [            1:0] addr_push;
+  logic       [            1:0] addr_ready;
+  logic       [            1:0] addr_valid;
+  logic       [            1:0] addr_pop;
+  logic       [   BLK_WORD_W:0] addr_in         [2];
+  logic       [   BLK_WORD_W:0] addr_out        [2];
+  logic                         addr_wr_sel_q;
+  logic                         addr_rd_sel_q;
+  logic                         read_now;
   logic                         fetched_valid_q;
   logic       [ BLK_WORD_W-1:0] fetched_q;
   logic       [ BLK_WORD_W-1:0] stored_word_q;
@@ -144,6 +153,7 @@ module ade_dfl_enc_gen
       fetch_addr_q   <= '0;
       fetch_left_q   <= '0;
       seq_credit_q   <= CREDIT_W'(SEQ_FIFO_DEPTH);
+      seqf_pop_q     <= 1'b0;
       r1_valid_q     <= 1'b0;
       r2_valid_q     <= 1'b0;
       start_q        <= '0;
@@ -161,8 +171,11 @@ module ade_dfl_enc_gen
         if (r2_valid_q) start_q <= start_q + r2_span_q;
       end
 
+      // A pop returns its credit a cycle late, which keeps the split logic
+      // out of the credit's path.
+      seqf_pop_q <= seqf_pop;
       case ({
-        fetch_issue, seqf_pop
+        fetch_issue, seqf_pop_q
       })
         2'b10:   seq_credit_q <= seq_credit_q - CREDIT_W'(1);
         2'b01:   seq_credit_q <= seq_credit_q + CREDIT_W'(1);
@@ -234,26 +247,24 @@ module ade_dfl_enc_gen
 
   // Literal bytes come from at most two words. The word holding the first
   // literal is read unless it was the last one read, and a group that runs
-  // into the next word reads that one. A group that needs both words takes
-  // an extra op without literals for the first read.
+  // into the next word reads that one too.
   assign first_word    = src_off[BLK_LEN_W-2:3];
   assign spans         = (4'(src_off[2:0]) + 4'(lit_count)) > 4'd8;
   assign have_first    = fetched_valid_q && (fetched_q == first_word);
-  assign need_nop      = (lit_count != '0) && !have_first && spans;
-  assign seq_new_word  = (lit_count != '0) && (!have_first || spans);
-  assign seq_read_word = have_first ? first_word + BLK_WORD_W'(1) : first_word;
+  assign seq_new_words = (lit_count == '0) ? 2'd0 : 2'(!have_first) + 2'(spans);
 
   // ==========================================================================
   // Op stream
   // ==========================================================================
 
   always_comb begin
-    op         = '0;
-    op.set     = desc_q.set;
-    push       = 1'b0;
-    word_issue = 1'b0;
-    word_addr  = stored_word_q;
-    step       = 1'b0;
+    op           = '0;
+    op.set       = desc_q.set;
+    push         = 1'b0;
+    word_issue   = '0;
+    word_addr[0] = stored_word_q;
+    word_addr[1] = first_word + BLK_WORD_W'(1);
+    step         = 1'b0;
 
     case (state_q)
       GEN_ABORT: begin
@@ -276,10 +287,10 @@ module ade_dfl_enc_gen
       end
       GEN_STORED_DATA: begin
         op.kind       = OP_WORD;
-        op.new_word   = 1'b1;
+        op.new_words  = 2'd1;
         op.word_bytes = (stored_left_q >= BLK_LEN_W'(8)) ? 4'd8 : 4'(stored_left_q);
         push          = (word_credit_q != '0);
-        word_issue    = push;
+        word_issue    = {1'b0, push};
       end
       GEN_HDR: begin
         op.kind     = OP_HDR;
@@ -287,17 +298,19 @@ module ade_dfl_enc_gen
         push        = 1'b1;
       end
       GEN_SEQ: begin
-        op.kind      = need_nop ? OP_NOP : OP_SEQ;
-        op.new_word  = seq_new_word;
-        op.lit_index = {seq_new_word && !spans, src_off[2:0]};
-        op.lit_count = need_nop ? 3'd0 : lit_count;
-        op.piece     = !need_nop && group_last && (src_match != '0);
+        op.kind      = OP_SEQ;
+        op.new_words = seq_new_words;
+        op.lit_index = {(seq_new_words == 2'd1) && !spans, src_off[2:0]};
+        op.lit_count = lit_count;
+        op.piece     = group_last && (src_match != '0);
         op.piece_len = piece_len;
         op.distance  = src_dist;
-        push         = src_valid && (!seq_new_word || (word_credit_q != '0));
-        word_issue   = push && seq_new_word;
-        word_addr    = need_nop ? first_word : seq_read_word;
-        step         = push && !need_nop;
+        push         = src_valid && (word_credit_q >= CREDIT_W'(seq_new_words));
+        step         = push;
+        // The first read is the word of the first literal, or the next one
+        // when that word is held.
+        word_issue   = {push && (seq_new_words == 2'd2), push && (seq_new_words != '0)};
+        word_addr[0] = have_first ? first_word + BLK_WORD_W'(1) : first_word;
       end
       GEN_EOB: begin
         op.kind     = OP_EOB;
@@ -306,7 +319,7 @@ module ade_dfl_enc_gen
       end
       GEN_DONE: begin
         op.kind = desc_q.final_blk ? OP_END : OP_NOP;
-        push    = 1'b1;
+        push    = (addr_valid == '0);
         if (desc_q.btype == BTYPE_STORED) op.set_free = 1'b1;
       end
       default: ;
@@ -315,30 +328,68 @@ module ade_dfl_enc_gen
     // Without the op queue's room nothing moves.
     if (!op_ready) begin
       push       = 1'b0;
-      word_issue = 1'b0;
+      word_issue = '0;
       step       = 1'b0;
     end
   end
 
   assign seq_finish = step && group_last && (match_next == '0);
-  assign seqf_pop   = seqf_valid && (!seq_active_q || seq_finish);
+  assign seqf_pop = seqf_valid && (!seq_active_q || seq_finish);
 
-  assign op_valid   = push;
+  assign op_valid = push;
 
-  // Word reads leave from flops, because the split logic above takes most
-  // of the cycle.
+  // ==========================================================================
+  // Word reads
+  // ==========================================================================
+
+  // An op may need two words, but the store reads one per cycle, so the
+  // addresses wait in two queues that take alternate entries. Reads leave
+  // from flops, one per cycle. The word credits bound both queues, so only
+  // the checker reads their ready.
+  assign addr_push[0] = addr_wr_sel_q ? word_issue[1] : word_issue[0];
+  assign addr_push[1] = addr_wr_sel_q ? word_issue[0] : word_issue[1];
+  assign addr_in[0] = {desc_q.buffer, addr_wr_sel_q ? word_addr[1] : word_addr[0]};
+  assign addr_in[1] = {desc_q.buffer, addr_wr_sel_q ? word_addr[0] : word_addr[1]};
+
+  for (genvar queue = 0; queue < 2; queue++) begin : g_addr
+    ade_fifo #(
+        .WIDTH(BLK_WORD_W + 1),
+        .DEPTH(ADDR_DEPTH)
+    ) u_addr_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (addr_push[queue]),
+        .in_ready (addr_ready[queue]),
+        .in_data  (addr_in[queue]),
+        .out_valid(addr_valid[queue]),
+        .out_ready(addr_pop[queue]),
+        .out_data (addr_out[queue]),
+        // The FIFO checker covers the count.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign read_now    = addr_valid[addr_rd_sel_q];
+  assign addr_pop[0] = read_now && !addr_rd_sel_q;
+  assign addr_pop[1] = read_now && addr_rd_sel_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      addr_wr_sel_q      <= 1'b0;
+      addr_rd_sel_q      <= 1'b0;
       enc_blk_byte_rd_en <= 1'b0;
     end else begin
-      enc_blk_byte_rd_en <= word_issue;
+      if (word_issue[0] != word_issue[1]) addr_wr_sel_q <= !addr_wr_sel_q;
+      if (read_now) addr_rd_sel_q <= !addr_rd_sel_q;
+      enc_blk_byte_rd_en <= read_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_issue) begin
-      enc_blk_byte_rd_buf  <= desc_q.buffer;
-      enc_blk_byte_rd_addr <= word_addr;
+    if (read_now) begin
+      {enc_blk_byte_rd_buf, enc_blk_byte_rd_addr} <= addr_out[addr_rd_sel_q];
     end
   end
 
@@ -360,17 +411,15 @@ module ade_dfl_enc_gen
     end else begin
       enc_blk_release <= 1'b0;
 
-      case ({
-        word_issue, word_pop
-      })
-        2'b10:   word_credit_q <= word_credit_q - CREDIT_W'(1);
-        2'b01:   word_credit_q <= word_credit_q + CREDIT_W'(1);
-        default: ;
-      endcase
+      word_credit_q <= word_credit_q - CREDIT_W'(word_issue[0]) - CREDIT_W'(word_issue[1])
+          + CREDIT_W'(words_popped);
 
-      if (word_issue) begin
+      if (word_issue[1]) begin
         fetched_valid_q <= 1'b1;
-        fetched_q       <= word_addr;
+        fetched_q       <= word_addr[1];
+      end else if (word_issue[0]) begin
+        fetched_valid_q <= 1'b1;
+        fetched_q       <= word_addr[0];
       end
 
       case (state_q)

@@ -26,7 +26,7 @@ module ade_dfl_enc_pack
 
   localparam int ACC_W = 256;
   localparam int FILL_W = 9;
-  localparam int BEAT_W = OUT_CNT_W + 64 + 8 + 2;
+  localparam int BEAT_W = 64 + 8 + 2;
 
   typedef enum logic [1:0] {
     PK_RUN,
@@ -54,10 +54,11 @@ module ade_dfl_enc_pack
   logic        [    ACC_W-1:0] keep_mask;
   logic        [          3:0] tail_bytes;
 
-  logic        [OUT_CNT_W-1:0] queued_bytes_q;
-  logic        [OUT_CNT_W-1:0] beat_total;
-  logic        [OUT_CNT_W-1:0] port_total;
-  logic        [          3:0] beat_bytes;
+  logic                        port_take_q;
+  logic                        port_last_q;
+  logic        [          3:0] port_bytes;
+  logic        [          3:0] port_bytes_q;
+  logic        [OUT_CNT_W-1:0] sent_bytes_q;
 
   // ==========================================================================
   // Accumulator
@@ -178,7 +179,7 @@ module ade_dfl_enc_pack
       .rst_n    (rst_n),
       .in_valid (beat_valid),
       .in_ready (beat_ready),
-      .in_data  ({beat_total, beat_user, beat_last, beat_keep, beat_data}),
+      .in_data  ({beat_user, beat_last, beat_keep, beat_data}),
       .out_valid(deflate_out_tvalid),
       .out_ready(deflate_out_tready),
       .out_data (port_beat),
@@ -188,38 +189,46 @@ module ade_dfl_enc_pack
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {port_total, deflate_out_tuser, deflate_out_tlast, deflate_out_tkeep, deflate_out_tdata} =
-      port_beat;
+  assign {deflate_out_tuser, deflate_out_tlast, deflate_out_tkeep, deflate_out_tdata} = port_beat;
 
   // ==========================================================================
   // Output byte count
   // ==========================================================================
 
-  // Bytes are counted as beats enter the queue, and each beat carries the
-  // packet's count so far, so the port side needs no adder.
-  always_comb begin
-    beat_bytes = '0;
-    for (int lane = 0; lane < 8; lane++) beat_bytes += 4'(beat_keep[lane]);
-  end
-
-  assign beat_total = queued_bytes_q + OUT_CNT_W'(beat_bytes);
-
+  // Bytes are counted a cycle after each beat leaves, so the count's adder
+  // starts from flops. The done pulse therefore follows the last beat by two
+  // cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued_bytes_q <= '0;
-    end else if (beat_valid && beat_ready) begin
-      queued_bytes_q <= beat_last ? '0 : beat_total;
+      port_take_q <= 1'b0;
+      port_last_q <= 1'b0;
+    end else begin
+      port_take_q <= deflate_out_tvalid && deflate_out_tready;
+      port_last_q <= deflate_out_tlast;
     end
   end
 
+  always_comb begin
+    port_bytes = '0;
+    for (int lane = 0; lane < 8; lane++) port_bytes += 4'(deflate_out_tkeep[lane]);
+  end
+
+  always_ff @(posedge clk) begin
+    port_bytes_q <= port_bytes;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sent_bytes_q      <= '0;
       enc_ctl_done      <= 1'b0;
       enc_ctl_out_bytes <= '0;
     end else begin
-      enc_ctl_done <= deflate_out_tvalid && deflate_out_tready && deflate_out_tlast;
-      if (deflate_out_tvalid && deflate_out_tready && deflate_out_tlast) begin
-        enc_ctl_out_bytes <= port_total;
+      enc_ctl_done <= port_take_q && port_last_q;
+      if (port_take_q && port_last_q) begin
+        sent_bytes_q      <= '0;
+        enc_ctl_out_bytes <= sent_bytes_q + OUT_CNT_W'(port_bytes_q);
+      end else if (port_take_q) begin
+        sent_bytes_q <= sent_bytes_q + OUT_CNT_W'(port_bytes_q);
       end
     end
   end

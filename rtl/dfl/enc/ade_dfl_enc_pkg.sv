@@ -20,14 +20,14 @@ package ade_dfl_enc_pkg;
     OP_ABORT = 3'd7
   } op_kind_e;
 
-  // One encoder cycle of work. A SEQ op holds up to four literals, taken from
-  // a 16-byte window whose low word is the last word read and whose high
-  // word is the word popped with the op, and at most one match piece.
+  // One encoder cycle of work. A SEQ op holds up to four literals and at most
+  // one match piece. Its literals come from a 16-byte window of the last
+  // word read and the words popped with the op, up to two.
   typedef struct packed {
     op_kind_e              kind;
     logic                  set;
     logic                  set_free;
-    logic                  new_word;
+    logic [1:0]            new_words;
     logic [3:0]            lit_index;
     logic [2:0]            lit_count;
     logic                  piece;
