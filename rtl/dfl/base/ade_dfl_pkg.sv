@@ -110,8 +110,8 @@ package ade_dfl_pkg;
   } op_e;
 
   typedef enum logic [1:0] {
-    BTYPE_STORED  = 2'd0,
-    BTYPE_FIXED   = 2'd1,
+    BTYPE_STORED = 2'd0,
+    BTYPE_FIXED = 2'd1,
     BTYPE_DYNAMIC = 2'd2,
     BTYPE_RESERVED = 2'd3
   } btype_e;
@@ -190,14 +190,14 @@ package ade_dfl_pkg;
   } blk_desc_t;
 
   typedef struct packed {
-    logic                  set;
-    logic                  buffer;
-    btype_e                btype;
-    logic                  final_blk;
-    logic                  abort;
-    logic [BLK_LEN_W-1:0]  bytes;
-    logic [SEQ_CNT_W-1:0]  seq_count;
-    logic [HDR_ADDR_W:0]   hdr_count;
+    logic                 set;
+    logic                 buffer;
+    btype_e               btype;
+    logic                 final_blk;
+    logic                 abort;
+    logic [BLK_LEN_W-1:0] bytes;
+    logic [SEQ_CNT_W-1:0] seq_count;
+    logic [HDR_ADDR_W:0]  hdr_count;
   } enc_desc_t;
 
   // ==========================================================================

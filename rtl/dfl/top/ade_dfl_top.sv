@@ -81,71 +81,71 @@ module ade_dfl_top
   // ==========================================================================
 
   // Control and compress path
-  logic                                     ctl_match_job_valid;
-  logic                                     ctl_match_job_ready;
-  logic [LEN_W-1:0]                         ctl_match_job_len;
-  logic                                     match_ctl_done;
-  status_e                                  match_ctl_status;
-  logic [LEN_W-1:0]                         match_ctl_in_bytes;
-  logic [31:0]                              match_ctl_crc;
-  logic                                     enc_ctl_done;
-  logic [OUT_CNT_W-1:0]                     enc_ctl_out_bytes;
+  logic                                   ctl_match_job_valid;
+  logic                                   ctl_match_job_ready;
+  logic      [      LEN_W-1:0]            ctl_match_job_len;
+  logic                                   match_ctl_done;
+  status_e                                match_ctl_status;
+  logic      [      LEN_W-1:0]            match_ctl_in_bytes;
+  logic      [           31:0]            match_ctl_crc;
+  logic                                   enc_ctl_done;
+  logic      [  OUT_CNT_W-1:0]            enc_ctl_out_bytes;
 
   // Matcher to block buffer
-  logic                                     match_blk_valid;
-  logic                                     match_blk_ready;
-  mb_beat_t                                 match_blk_beat;
+  logic                                   match_blk_valid;
+  logic                                   match_blk_ready;
+  mb_beat_t                               match_blk_beat;
 
   // Block buffer to tree builder
-  logic                                     blk_tree_valid;
-  logic                                     blk_tree_ready;
-  blk_desc_t                                blk_tree_desc;
-  logic                                     tree_blk_count_buf;
-  logic     [LITLEN_SYMS-1:0][   CNT_W-1:0] blk_tree_litlen_count;
-  logic     [  DIST_SYMS-1:0][   CNT_W-1:0] blk_tree_dist_count;
+  logic                                   blk_tree_valid;
+  logic                                   blk_tree_ready;
+  blk_desc_t                              blk_tree_desc;
+  logic                                   tree_blk_count_buf;
+  logic      [LITLEN_SYMS-1:0][CNT_W-1:0] blk_tree_litlen_count;
+  logic      [  DIST_SYMS-1:0][CNT_W-1:0] blk_tree_dist_count;
 
   // Tree builder to encoder
-  logic                                     tree_enc_wr_en;
-  logic                                     tree_enc_wr_set;
-  table_e                                   tree_enc_wr_table;
-  logic     [          8:0]                 tree_enc_wr_addr;
-  logic     [     CODE_W-1:0]               tree_enc_wr_code;
-  logic     [CODE_BITS_W-1:0]               tree_enc_wr_bits;
-  logic                                     tree_enc_valid;
-  logic                                     tree_enc_ready;
-  enc_desc_t                                tree_enc_desc;
-  logic                                     enc_tree_set_free;
-  logic                                     enc_tree_set_free_id;
+  logic                                   tree_enc_wr_en;
+  logic                                   tree_enc_wr_set;
+  table_e                                 tree_enc_wr_table;
+  logic      [            8:0]            tree_enc_wr_addr;
+  logic      [     CODE_W-1:0]            tree_enc_wr_code;
+  logic      [CODE_BITS_W-1:0]            tree_enc_wr_bits;
+  logic                                   tree_enc_valid;
+  logic                                   tree_enc_ready;
+  enc_desc_t                              tree_enc_desc;
+  logic                                   enc_tree_set_free;
+  logic                                   enc_tree_set_free_id;
 
   // Encoder reads of the block buffer
-  logic                                     enc_blk_seq_rd_en;
-  logic                                     enc_blk_seq_rd_buf;
-  logic     [ SEQ_ADDR_W-1:0]               enc_blk_seq_rd_addr;
-  seq_t                                     blk_enc_seq_rd_data;
-  logic                                     enc_blk_byte_rd_en;
-  logic                                     enc_blk_byte_rd_buf;
-  logic     [ BLK_WORD_W-1:0]               enc_blk_byte_rd_addr;
-  logic     [         63:0]                 blk_enc_byte_rd_data;
-  logic                                     enc_blk_release;
-  logic                                     enc_blk_release_buf;
+  logic                                   enc_blk_seq_rd_en;
+  logic                                   enc_blk_seq_rd_buf;
+  logic      [ SEQ_ADDR_W-1:0]            enc_blk_seq_rd_addr;
+  seq_t                                   blk_enc_seq_rd_data;
+  logic                                   enc_blk_byte_rd_en;
+  logic                                   enc_blk_byte_rd_buf;
+  logic      [ BLK_WORD_W-1:0]            enc_blk_byte_rd_addr;
+  logic      [           63:0]            blk_enc_byte_rd_data;
+  logic                                   enc_blk_release;
+  logic                                   enc_blk_release_buf;
 
   // Control and decompress path
-  logic                                     ctl_dec_job_valid;
-  logic                                     ctl_dec_job_ready;
-  logic     [      LEN_W-1:0]               ctl_dec_job_in_len;
-  logic     [      LEN_W-1:0]               ctl_dec_job_out_max;
-  logic                                     dec_ctl_done;
-  logic     [      LEN_W-1:0]               dec_ctl_in_bytes;
-  logic                                     copy_ctl_done;
-  status_e                                  copy_ctl_status;
-  logic     [  OUT_CNT_W-1:0]               copy_ctl_out_bytes;
-  logic     [         31:0]                 copy_ctl_crc;
+  logic                                   ctl_dec_job_valid;
+  logic                                   ctl_dec_job_ready;
+  logic      [      LEN_W-1:0]            ctl_dec_job_in_len;
+  logic      [      LEN_W-1:0]            ctl_dec_job_out_max;
+  logic                                   dec_ctl_done;
+  logic      [      LEN_W-1:0]            dec_ctl_in_bytes;
+  logic                                   copy_ctl_done;
+  status_e                                copy_ctl_status;
+  logic      [  OUT_CNT_W-1:0]            copy_ctl_out_bytes;
+  logic      [           31:0]            copy_ctl_crc;
 
   // Decoder to copy engine
-  logic                                     dec_copy_valid;
-  logic                                     dec_copy_ready;
-  token_t                                   dec_copy_token;
-  logic                                     copy_dec_stop;
+  logic                                   dec_copy_valid;
+  logic                                   dec_copy_ready;
+  token_t                                 dec_copy_token;
+  logic                                   copy_dec_stop;
 
   // ==========================================================================
   // Control
