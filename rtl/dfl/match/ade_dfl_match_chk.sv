@@ -90,9 +90,10 @@ module ade_dfl_match_chk
   a_beat_taken_on_step :
   assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> step && beat_valid);
 
-  // A window holds at most 8 alias checks and one restore read.
+  // A window holds for one look at the allowed positions, at most 8 alias
+  // checks and one restore read.
   a_hold_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) parse_hold [* 9] |=> !parse_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) parse_hold [* 10] |=> !parse_hold);
 
   // ==========================================================================
   // Block buffer beats

@@ -92,6 +92,14 @@ module ade_dfl_match_parse
   logic       [       3:0][RING_BANK_W-1:0]                  last_bank_addr_q;
   logic       [       7:0]                                   probe_pending;
   logic       [       7:0]                                   lowest_plain;
+  logic                                                      pp_active;
+  logic                                                      eval_needed;
+  logic                                                      eval_done_q;
+  logic       [       7:0]                                   useful_q;
+  logic       [       7:0]                                   allowed_plain;
+  logic       [       7:0]                                   lowest_allowed_plain;
+  logic       [       7:0]                                   useful_eval;
+  logic                                                      probe_restore;
   logic       [       7:0]                                   probe_useful;
   logic       [       7:0]                                   probe_next;
   logic       [       3:0][RING_BANK_W-1:0]                  probe_bank_addr;
@@ -198,16 +206,24 @@ module ade_dfl_match_parse
   // source bytes differ is dropped. The last cycle reads the parser's
   // previous address again, so the match in pp finds its data unchanged.
   // With no match in pp every position of the window is allowed, so only the
-  // aliases below the lowest other candidate can change the choice.
+  // aliases below the lowest other candidate can change the choice. With a
+  // match in pp the first hold cycle reads the allowed positions from the
+  // parser's own compare, before any check read, and keeps the aliases that
+  // are allowed and below the lowest allowed other candidate.
+  assign pp_active = (pp_busy_q || (pp_start_q != '0)) && !ps_slot_q.blk_first;
+  assign eval_needed = pp_active && (ps_alias_q != '0) && !eval_done_q;
   assign lowest_plain = (ps_qual_q & ~ps_alias_q) & (~(ps_qual_q & ~ps_alias_q) + 8'd1);
-  assign probe_useful  = (pp_busy_q || (pp_start_q != '0)) && !ps_slot_q.blk_first ?
-                         8'hFF : lowest_plain - 8'd1;
+  assign allowed_plain = ps_qual_q & ~ps_alias_q & allow;
+  assign lowest_allowed_plain = allowed_plain & (~allowed_plain + 8'd1);
+  assign useful_eval = ps_alias_q & allow & (lowest_allowed_plain - 8'd1);
+  assign probe_useful = pp_active ? useful_q : lowest_plain - 8'd1;
   assign probe_pending = ps_alias_q & ~probe_done_q & probe_useful;
   assign probe_next = probe_pending & (~probe_pending + 8'd1);
-  assign parse_hold = (probe_pending != '0) || (probe_q != '0);
+  assign probe_restore = (probe_pending == '0) && (probe_q != '0);
+  assign parse_hold = eval_needed || (probe_pending != '0) || (probe_q != '0);
 
   always_comb begin
-    probe_bank_addr = ((probe_pending == '0) && (probe_q != '0)) ? last_bank_addr_q : '0;
+    probe_bank_addr = probe_restore ? last_bank_addr_q : '0;
     probe_ring      = '0;
     probe_index     = '0;
     for (int i = 0; i < 8; i++) begin
@@ -234,11 +250,19 @@ module ade_dfl_match_parse
       probe_done_q <= '0;
       probe_q      <= '0;
       alias_fail_q <= '0;
+      eval_done_q  <= 1'b0;
+      useful_q     <= '0;
     end else if (step) begin
       probe_done_q <= '0;
       probe_q      <= '0;
       alias_fail_q <= '0;
+      eval_done_q  <= 1'b0;
+      useful_q     <= '0;
     end else begin
+      if (eval_needed) begin
+        eval_done_q <= 1'b1;
+        useful_q    <= useful_eval;
+      end
       probe_done_q <= probe_done_q | probe_next;
       probe_q      <= probe_next;
       if ((probe_q != '0) && (probe_current != probe_reference)) begin
@@ -257,7 +281,7 @@ module ade_dfl_match_parse
 
   // The ring is read on every step of a window, so that the read enable does
   // not wait for the candidate select. Data read without a match is not used.
-  assign parse_rd_en = (step && ps_window) || parse_hold;
+  assign parse_rd_en = (step && ps_window) || (probe_next != '0) || probe_restore;
   assign parse_rd_bank_addr = issue_bank_addr | probe_bank_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
