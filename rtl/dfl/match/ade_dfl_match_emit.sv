@@ -108,8 +108,9 @@ module ade_dfl_match_emit
   // Match end and next
   // ==========================================================================
 
-  // next is the only state carried from window to window here, and it needs
-  // no adder: a match end is the window offset plus the end index.
+  // The next position and the coverage of the following window are the only
+  // state carried from window to window. next takes a match end or keeps its
+  // value, so its loop holds a mux and no adder.
   assign ev_window    = (ev_kind_q == SLOT_WINDOW);
   assign ev_pos       = {1'b0, ev_slot_q.word, 3'b000};
   assign ev_start_pos = {1'b0, ev_slot_q.word, ev_index_q};
@@ -173,9 +174,9 @@ module ade_dfl_match_emit
   // Backward extension and sequence fields
   // ==========================================================================
 
-  // The match grows back by at most 8 bytes, never past the previous match
-  // end (nor so the block start) and never before the job's first byte on
-  // the source side.
+  // The match grows back by at most 8 bytes and never past the previous match
+  // end, which keeps it inside the block. On the source side it never starts
+  // before the job's first byte.
   assign ex_window = (ex_kind_q == SLOT_WINDOW);
 
   always_comb begin

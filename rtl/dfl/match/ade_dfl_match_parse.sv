@@ -205,11 +205,11 @@ module ade_dfl_match_parse
   // through the parser's own port, one per cycle, and a candidate whose
   // source bytes differ is dropped. The last cycle reads the parser's
   // previous address again, so the match in pp finds its data unchanged.
-  // With no match in pp every position of the window is allowed, so only the
-  // aliases below the lowest other candidate can change the choice. With a
-  // match in pp the first hold cycle reads the allowed positions from the
-  // parser's own compare, before any check read, and keeps the aliases that
-  // are allowed and below the lowest allowed other candidate.
+  //
+  // Only aliases that are allowed and below the lowest allowed other
+  // candidate can change the choice. With no match in pp every position is
+  // allowed. With a match in pp the first hold cycle takes the allowed
+  // positions from the parser's own compare, before any check read.
   assign pp_active = (pp_busy_q || (pp_start_q != '0)) && !ps_slot_q.blk_first;
   assign eval_needed = pp_active && (ps_alias_q != '0) && !eval_done_q;
   assign lowest_plain = (ps_qual_q & ~ps_alias_q) & (~(ps_qual_q & ~ps_alias_q) + 8'd1);

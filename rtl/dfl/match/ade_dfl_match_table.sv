@@ -86,8 +86,8 @@ module ade_dfl_match_table
 
   // A winner reads its entry and writes its own in the same cycle. The RAM
   // returns the old word, and later windows see the new one. The entry keeps
-  // the whole job position, so the distance is exact and an entry older than
-  // 2^16 bytes can never pass the distance limit.
+  // the whole job position, so that the distance is exact and an entry 2^16
+  // or more bytes old is known as an alias.
   assign s3_window = (s3_kind_q == SLOT_WINDOW);
 
   for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_bank
@@ -245,8 +245,7 @@ module ade_dfl_match_table
     end
   end
 
-  // Table bank to window position, one-hot since every position asks for one
-  // bank at most
+  // Bank to position, one-hot because a position asks for one bank at most
   always_comb begin
     position_qual      = '0;
     position_alias     = '0;
