@@ -55,10 +55,10 @@ const std::vector<ZlibSetting>& zlib_settings() {
   return settings;
 }
 
-Bytes zlib_deflate(const Bytes& data, int level, int strategy) {
+Bytes zlib_deflate(const Bytes& data, int level, int strategy, int window_log) {
   z_stream stream;
   std::memset(&stream, 0, sizeof(stream));
-  deflateInit2(&stream, level, Z_DEFLATED, -15, 8, strategy);
+  deflateInit2(&stream, level, Z_DEFLATED, -window_log, 8, strategy);
   Bytes out(deflateBound(&stream, data.size()) + 64);
   stream.next_in = const_cast<Bytes::value_type*>(data.data());
   stream.avail_in = data.size();

@@ -29,8 +29,8 @@ struct ZlibSetting {
 // Levels 0, 1, 6 and 9, then the four strategies at level 6
 const std::vector<ZlibSetting>& zlib_settings();
 
-// Raw deflate (window bits -15, memory level 8)
-Bytes zlib_deflate(const Bytes& data, int level, int strategy);
+// Raw deflate (memory level 8) with a window of 2^window_log bytes
+Bytes zlib_deflate(const Bytes& data, int level, int strategy, int window_log = 15);
 
 // Raw inflate of a whole stream. True only when the stream ends its final
 // block, and then consumed gives the bytes used.

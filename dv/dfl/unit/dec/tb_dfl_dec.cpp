@@ -456,7 +456,8 @@ static void add_zlib_jobs(std::vector<Job>& jobs) {
   };
   for (const Input& input : inputs)
     for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
-      Bytes stream = ds::zlib_deflate(input.data, setting.level, setting.strategy);
+      Bytes stream =
+          ds::zlib_deflate(input.data, setting.level, setting.strategy, ADE_DFL_INF_WINDOW_LOG);
       jobs.push_back(stream_job(std::string("zlib_") + setting.name + "_" + input.name, stream,
                                 dfl::ST_OK));
     }
@@ -593,7 +594,8 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
 
 static void add_perf_jobs(std::vector<Job>& jobs) {
   Bytes text = dfl::corpus_text(71, 65536);
-  Job level6 = stream_job("perf_level6_text", ds::zlib_deflate(text, 6, 0), dfl::ST_OK);
+  Job level6 = stream_job("perf_level6_text", ds::zlib_deflate(text, 6, 0, ADE_DFL_INF_WINDOW_LOG),
+                          dfl::ST_OK);
   level6.perf = true;
   jobs.push_back(level6);
   Job stored = stream_job("perf_stored", ds::stored_stream(ds::random_bytes(72, 65536)), dfl::ST_OK);
