@@ -2,6 +2,8 @@
 // tb_tests_dec.cpp : DEFLATE decompress direction tests
 // ============================================================================
 
+#include <zlib.h>
+
 #include <algorithm>
 #include <cstdio>
 #include <string>
@@ -99,9 +101,9 @@ std::vector<std::pair<std::string, Bytes>> short_streams(Env& env) {
       {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(env.random(), 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(env.random(), 20), 7)},
-      {"level6", ds::zlib_deflate(text_bytes(61, 200), 6, 0)},
-      {"level1", ds::zlib_deflate(text_bytes(62, 150), 1, 0)},
-      {"huffman", ds::zlib_deflate(text_bytes(63, 100), 6, 2)},
+      {"level6", ds::zlib_deflate(text_bytes(61, 200), 6, Z_DEFAULT_STRATEGY)},
+      {"level1", ds::zlib_deflate(text_bytes(62, 150), 1, Z_DEFAULT_STRATEGY)},
+      {"huffman", ds::zlib_deflate(text_bytes(63, 100), 6, Z_HUFFMAN_ONLY)},
   };
 }
 
@@ -166,7 +168,7 @@ TB_TEST(dfl_dec_status_codes) {
                       "length_data"});
 
   // FRAMING, TRUNCATED, TRAILING and OVERRUN
-  const Bytes stream = ds::zlib_deflate(text_bytes(105, 500), 6, 0);
+  const Bytes stream = ds::zlib_deflate(text_bytes(105, 500), 6, Z_DEFAULT_STRATEGY);
   intended.push_back({submit_packet(env, ds::framed_packet(stream, ds::FRAME_KEEP_GAP, 2), kOutMaxAll),
                       dfl::ST_FRAMING, "framing_keep_gap"});
   intended.push_back({env.decompress(ds::truncate(stream, stream.size() / 2), kOutMaxAll),
@@ -196,8 +198,8 @@ TB_TEST(dfl_dec_backpressure) {
       known.push_back({env.decompress(ds::zlib_deflate(text, setting.level, setting.strategy), kOutMaxAll),
                        text, std::string("backpressure/") + setting.name});
     }
-    env.decompress(ds::zlib_deflate(text_bytes(111, 2000), 6, 0), 1000);
-    env.decompress(ds::truncate(ds::zlib_deflate(text_bytes(112, 2000), 6, 0), 300), kOutMaxAll);
+    env.decompress(ds::zlib_deflate(text_bytes(111, 2000), 6, Z_DEFAULT_STRATEGY), 1000);
+    env.decompress(ds::truncate(ds::zlib_deflate(text_bytes(112, 2000), 6, Z_DEFAULT_STRATEGY), 300), kOutMaxAll);
     env.decompress(ds::window_stream(env.random(), 600, 601, 5, nullptr), kOutMaxAll);
     env.run_until_idle();
   }
@@ -223,9 +225,9 @@ TB_TEST(dfl_dec_truncation) {
 TB_TEST(dfl_dec_bit_flips) {
   const int first_id = static_cast<int>(env.job_count());
   const std::vector<Bytes> streams = {
-      ds::zlib_deflate(text_bytes(106, 3000), 6, 0),
-      ds::zlib_deflate(text_bytes(107, 1500), 9, 0),
-      ds::zlib_deflate(text_bytes(108, 1000), 6, 4),
+      ds::zlib_deflate(text_bytes(106, 3000), 6, Z_DEFAULT_STRATEGY),
+      ds::zlib_deflate(text_bytes(107, 1500), 9, Z_DEFAULT_STRATEGY),
+      ds::zlib_deflate(text_bytes(108, 1000), 6, Z_FIXED),
       ds::dynamic_stream(ds::match_tokens(env.random(), 100, 40, 3)),
       ds::stored_stream(random_bytes(env.rng(), 300), 100),
   };
@@ -246,7 +248,7 @@ TB_TEST(dfl_dec_framing) {
   const std::vector<std::pair<std::string, Bytes>> streams = {
       {"fixed", ds::fixed_stream(ds::match_tokens(env.random(), 30, 20, 7))},
       {"stored", ds::stored_stream(random_bytes(env.rng(), 61))},
-      {"level6", ds::zlib_deflate(text_bytes(109, 900), 6, 0)},
+      {"level6", ds::zlib_deflate(text_bytes(109, 900), 6, Z_DEFAULT_STRATEGY)},
   };
   for (const auto& item : streams) {
     const size_t beats = (item.second.size() + 7) / 8;
@@ -337,9 +339,9 @@ TB_TEST(dfl_dec_out_max) {
   constexpr uint32_t kSize = 3000;
   const Bytes text = text_bytes(110, kSize);
   const std::vector<std::pair<std::string, Bytes>> streams = {
-      {"level6", ds::zlib_deflate(text, 6, 0)},
+      {"level6", ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY)},
       {"stored", ds::stored_stream(text)},
-      {"fixed", ds::zlib_deflate(text, 6, 4)},
+      {"fixed", ds::zlib_deflate(text, 6, Z_FIXED)},
   };
   for (const auto& item : streams) {
     intended.push_back({env.decompress(item.second, kSize), dfl::ST_OK, item.first + "_exact"});
@@ -361,7 +363,7 @@ TB_TEST(dfl_dec_out_max) {
   intended.push_back({env.decompress(match, 209), dfl::ST_OK, "match_exact"});
 
   // A short stream that expands far past its limit
-  const Bytes zeros = ds::zlib_deflate(Bytes(200000, 0), 9, 0);
+  const Bytes zeros = ds::zlib_deflate(Bytes(200000, 0), 9, Z_DEFAULT_STRATEGY);
   intended.push_back({env.decompress(zeros, 65536), dfl::ST_OVERRUN, "expand_64k"});
   intended.push_back({env.decompress(zeros, 199999), dfl::ST_OVERRUN, "expand_one_short"});
 
@@ -401,7 +403,8 @@ void measure(Env& env, const char* name, const Bytes& stream, const Bytes& data,
 
 TB_TEST(dfl_perf_inflate_text) {
   const Bytes text = text_bytes(kTextSeed, kPerfBytes);
-  measure(env, "decompress, text corpus at zlib level 6", ds::zlib_deflate(text, 6, 0), text, kTextTarget);
+  const Bytes stream = ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY);
+  measure(env, "decompress, text corpus at zlib level 6", stream, text, kTextTarget);
 }
 
 TB_TEST(dfl_perf_inflate_stored) {

@@ -2,6 +2,8 @@
 // tb_dfl_dec.cpp : decoder unit testbench
 // ============================================================================
 
+#include <zlib.h>
+
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -512,7 +514,7 @@ static void add_chosen_jobs(std::vector<Job>& jobs) {
 
 static void add_limit_jobs(std::vector<Job>& jobs) {
   Bytes text = dfl::corpus_text(31, 3000);
-  Bytes level6 = ds::zlib_deflate(text, 6, 0);
+  Bytes level6 = ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY);
   Bytes stored = ds::stored_stream(text);
   for (uint32_t out_max : {0u, 1u, 7u, 8u, 9u, 100u, 2999u, 3000u}) {
     jobs.push_back(stream_job("outmax_level6_" + std::to_string(out_max), level6,
@@ -540,7 +542,7 @@ static void add_framing_jobs(std::vector<Job>& jobs) {
   std::vector<std::pair<std::string, Bytes>> streams = {
       {"fixed", ds::fixed_stream(ds::match_tokens(41, 30, 20, 7))},
       {"stored", ds::stored_stream(ds::random_bytes(42, 61))},
-      {"level6", ds::zlib_deflate(dfl::corpus_text(43, 900), 6, 0)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(43, 900), 6, Z_DEFAULT_STRATEGY)},
   };
   for (auto& stream : streams) {
     size_t beats = (stream.second.size() + 7) / 8;
@@ -559,9 +561,9 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"fixed", ds::fixed_stream(ds::match_tokens(51, 12, 30, 5))},
       {"dynamic", ds::dynamic_stream(ds::match_tokens(52, 40, 10, 2))},
       {"stored", ds::stored_stream(ds::random_bytes(53, 20), 7)},
-      {"level6", ds::zlib_deflate(dfl::corpus_text(54, 200), 6, 0)},
-      {"level1", ds::zlib_deflate(dfl::corpus_text(55, 150), 1, 0)},
-      {"huffman", ds::zlib_deflate(dfl::corpus_text(56, 100), 6, 2)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(54, 200), 6, Z_DEFAULT_STRATEGY)},
+      {"level1", ds::zlib_deflate(dfl::corpus_text(55, 150), 1, Z_DEFAULT_STRATEGY)},
+      {"huffman", ds::zlib_deflate(dfl::corpus_text(56, 100), 6, Z_HUFFMAN_ONLY)},
   };
   for (auto& item : shorts)
     for (size_t size = 1; size < item.second.size(); size++)
@@ -571,9 +573,9 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
   // Random bit flips
   std::mt19937_64 rng(seed);
   std::vector<std::pair<std::string, Bytes>> flips = {
-      {"level6", ds::zlib_deflate(dfl::corpus_text(57, 2000), 6, 0)},
-      {"level9", ds::zlib_deflate(dfl::corpus_text(58, 1500), 9, 0)},
-      {"fixed", ds::zlib_deflate(dfl::corpus_text(59, 800), 6, 4)},
+      {"level6", ds::zlib_deflate(dfl::corpus_text(57, 2000), 6, Z_DEFAULT_STRATEGY)},
+      {"level9", ds::zlib_deflate(dfl::corpus_text(58, 1500), 9, Z_DEFAULT_STRATEGY)},
+      {"fixed", ds::zlib_deflate(dfl::corpus_text(59, 800), 6, Z_FIXED)},
       {"stored", ds::stored_stream(ds::random_bytes(60, 300), 100)},
   };
   for (auto& item : flips)
@@ -586,7 +588,7 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
     }
 
   // Trailing bytes
-  Bytes base = ds::zlib_deflate(dfl::corpus_text(61, 100), 6, 0);
+  Bytes base = ds::zlib_deflate(dfl::corpus_text(61, 100), 6, Z_DEFAULT_STRATEGY);
   for (size_t extra : {1, 2, 7, 8, 9, 17})
     jobs.push_back(stream_job("trailing_" + std::to_string(extra),
                               ds::append(base, Bytes(extra, 0)), dfl::ST_TRAILING));
@@ -594,7 +596,7 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
 
 static void add_perf_jobs(std::vector<Job>& jobs) {
   Bytes text = dfl::corpus_text(71, 65536);
-  Job level6 = stream_job("perf_level6_text", ds::zlib_deflate(text, 6, 0, ADE_DFL_INF_WINDOW_LOG),
+  Job level6 = stream_job("perf_level6_text", ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY, ADE_DFL_INF_WINDOW_LOG),
                           dfl::ST_OK);
   level6.perf = true;
   jobs.push_back(level6);
