@@ -76,10 +76,14 @@ module ade_dfl_tree
   logic      [      SYM_W-1:0]            lit_index;
   logic      [     DSYM_W-1:0]            dist_index;
   logic                                   dist_index_ok;
+  logic      [LITLEN_SYMS-1:0]            lit_select_q;
+  logic      [  DIST_SYMS-1:0]            dist_select_q;
   logic      [      CNT_W-1:0]            lit_count_q;
   logic      [      CNT_W-1:0]            dist_count_q;
 
   // Scan pipeline
+  logic                                   scan_read_q;
+  logic      [      SYM_W-1:0]            scan_read_sym_q;
   logic                                   scan_valid_q;
   logic      [      SYM_W-1:0]            scan_sym_q;
   logic                                   scan_prod_valid_q;
@@ -125,7 +129,6 @@ module ade_dfl_tree
   logic                                   walk_mid_valid_q;
   logic                                   walk_mid_dist_q;
   logic      [      SYM_W-1:0]            walk_mid_sym_q;
-  logic      [      CNT_W-1:0]            walk_mid_count_q;
   logic                                   walk_prod_valid_q;
   logic      [     SIZE_W-1:0]            walk_prod_q;
   logic      [     SIZE_W-1:0]            dyn_acc_q;
@@ -375,14 +378,28 @@ module ade_dfl_tree
     end
   end
 
+  // The index is decoded into a registered one-hot select a cycle ahead,
+  // which keeps the decoder off the path through the count multiplexers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lit_select_q  <= '0;
+      dist_select_q <= '0;
+    end else begin
+      for (int s = 0; s < LITLEN_SYMS; s++) lit_select_q[s] <= (lit_index == SYM_W'(s));
+      for (int s = 0; s < DIST_SYMS; s++) begin
+        dist_select_q[s] <= dist_index_ok && (dist_index == DSYM_W'(s));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     lit_count_q  <= '0;
     dist_count_q <= '0;
     for (int s = 0; s < LITLEN_SYMS; s++) begin
-      if (lit_index == SYM_W'(s)) lit_count_q <= blk_tree_litlen_count[s];
+      if (lit_select_q[s]) lit_count_q <= blk_tree_litlen_count[s];
     end
     for (int s = 0; s < DIST_SYMS; s++) begin
-      if (dist_index_ok && dist_index == DSYM_W'(s)) dist_count_q <= blk_tree_dist_count[s];
+      if (dist_select_q[s]) dist_count_q <= blk_tree_dist_count[s];
     end
   end
 
@@ -392,10 +409,12 @@ module ade_dfl_tree
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      scan_read_q       <= 1'b0;
       scan_valid_q      <= 1'b0;
       scan_prod_valid_q <= 1'b0;
     end else begin
-      scan_valid_q      <= (state_q == S_SCAN);
+      scan_read_q       <= (state_q == S_SCAN);
+      scan_valid_q      <= scan_read_q;
       scan_prod_valid_q <= scan_valid_q;
     end
   end
@@ -403,11 +422,12 @@ module ade_dfl_tree
   // Extra bits count the same in fixed and dynamic coding, so they are
   // summed once.
   always_ff @(posedge clk) begin
-    scan_sym_q        <= index_q;
-    lit_cost_q        <= lit_fixed_len(index_q) + lit_extra_bits(index_q);
-    lit_extra_q       <= lit_extra_bits(index_q);
-    dist_cost_q       <= 4'd5 + dist_extra_bits(DSYM_W'(index_q));
-    dist_extra_q      <= dist_extra_bits(DSYM_W'(index_q));
+    scan_read_sym_q   <= index_q;
+    scan_sym_q        <= scan_read_sym_q;
+    lit_cost_q        <= lit_fixed_len(scan_read_sym_q) + lit_extra_bits(scan_read_sym_q);
+    lit_extra_q       <= lit_extra_bits(scan_read_sym_q);
+    dist_cost_q       <= 4'd5 + dist_extra_bits(DSYM_W'(scan_read_sym_q));
+    dist_extra_q      <= dist_extra_bits(DSYM_W'(scan_read_sym_q));
     prod_lit_fixed_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_cost_q);
     prod_lit_extra_q  <= SIZE_W'(lit_count_q) * SIZE_W'(lit_extra_q);
     prod_dist_fixed_q <= SIZE_W'(dist_count_q) * SIZE_W'(dist_cost_q);
@@ -527,9 +547,8 @@ module ade_dfl_tree
   end
 
   always_ff @(posedge clk) begin
-    walk_mid_count_q <= walk1_dist_q ? dist_count_q : lit_count_q;
-    walk2_count_q    <= walk_mid_count_q;
-    walk_prod_q      <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
+    walk2_count_q <= walk_mid_dist_q ? dist_count_q : lit_count_q;
+    walk_prod_q   <= SIZE_W'(walk2_count_q) * SIZE_W'(walk_len);
     if (build_start) begin
       dyn_acc_q <= '0;
     end else if (walk_prod_valid_q && !replay_q) begin
