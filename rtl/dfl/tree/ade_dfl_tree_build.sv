@@ -296,7 +296,8 @@ module ade_dfl_tree_build #(
 
         PH_DEPTH: begin
           if (level_left == '0 && child_sum == '0) phase_q <= PH_FIX;
-          if (level_left == '0 && level_deep) overflow_q <= overflow_q + level_leaves;
+          // Every node below the limit counts, leaves and internal nodes alike
+          if (level_left == '0 && level_deep) overflow_q <= overflow_q + {level_nodes_q, 1'b0};
         end
 
         PH_FIX: begin

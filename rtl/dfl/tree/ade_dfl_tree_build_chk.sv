@@ -27,10 +27,6 @@ module ade_dfl_tree_build_chk #(
     input logic [NUM_W-1:0] overflow_q,
     input logic             fix_found,
     input logic [LEN_W-1:0] code_step_q,
-    input logic             start,
-    input logic [SYM_W-1:0] level_left,
-    input logic [SYM_W-1:0] child_sum,
-    input logic             level_deep,
     input logic [NUM_W-1:0] bl_count_q  [LIMIT+1]
 );
 
@@ -42,19 +38,6 @@ module ade_dfl_tree_build_chk #(
   localparam logic [2:0] PH_CODES = 3'd6;
 
   logic [LIMIT:0] kraft_sum;
-  logic           deep_node_q;
-
-  // An internal node deeper than the limit puts a leaf two levels past it,
-  // where the specification's length limit leaves the code over-subscribed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deep_node_q <= 1'b0;
-    end else if (start) begin
-      deep_node_q <= 1'b0;
-    end else if (phase_q == PH_DEPTH && level_left == '0 && level_deep && child_sum != '0) begin
-      deep_node_q <= 1'b1;
-    end
-  end
 
   always_comb begin
     kraft_sum = '0;
@@ -106,12 +89,11 @@ module ade_dfl_tree_build_chk #(
     @(posedge clk) disable iff (!rst_n) phase_q == PH_FIX && overflow_q != '0 |-> fix_found
   );
 
-  // Every code is complete, which zlib's inflate needs, unless a leaf lies
-  // two levels or more past the limit
+  // Every code is complete, which zlib's inflate needs
   a_kraft :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    phase_q == PH_CODES && code_step_q == LEN_W'(1) && !deep_node_q |->
+    phase_q == PH_CODES && code_step_q == LEN_W'(1) |->
       kraft_sum == (LIMIT + 1)'(1) << LIMIT
   );
 
