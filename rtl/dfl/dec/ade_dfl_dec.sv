@@ -99,14 +99,14 @@ module ade_dfl_dec
   logic       [            63:0]                   beat_data;
   logic       [             6:0]                   beat_bits;
   logic                                            beat_absorb;
+  logic                                            in_bypass;
   logic                                            usable_end;
   logic                                            win_clear;
 
   logic       [             6:0]                   ext_bits;
+  logic                                            ext_hold;
   logic       [            63:0]                   win_low;
   logic       [      CNT_W8-1:0]                   win_count;
-  logic       [            63:0]                   merged_low;
-  logic       [      CNT_W8-1:0]                   merged_count;
 
   logic                                            loop_start;
   logic                                            loop_start_clen;
@@ -182,13 +182,13 @@ module ade_dfl_dec
       .in_data         (beat_data),
       .in_bits         (beat_bits),
       .in_absorb       (beat_absorb),
+      .in_bypass       (in_bypass),
       .in_end          (usable_end),
       .win_clear       (win_clear),
+      .ext_hold        (ext_hold),
       .ext_bits        (ext_bits),
       .win_low         (win_low),
       .win_count       (win_count),
-      .merged_low      (merged_low),
-      .merged_count    (merged_count),
       .loop_start      (loop_start),
       .loop_start_clen (loop_start_clen),
       .clen_left       (clen_left),
@@ -357,17 +357,28 @@ module ade_dfl_dec
   logic [     31:0]      stored_word;
   logic [      5:0]      stored_need;
   logic [      3:0]      copy_bytes;
-  logic [      3:0]      copy_avail;
+  logic [      3:0]      copy_want;
+  logic [      3:0]      copy_held;
+  logic [      3:0]      copy_beat;
+  logic                  copy_direct;
   logic [     18:0][3:0] clen_value;
   logic [MAX_LEN:0][8:0] clen_count;
 
-  assign stored_pad  = win_count[2:0];
+  assign stored_pad = win_count[2:0];
   assign stored_word = 32'(win_low >> stored_pad);
   assign stored_need = 6'd32 + 6'(stored_pad);
 
-  // Stored bytes come from the window with this cycle's beat joined
-  assign copy_avail  = (merged_count >= CNT_W8'(64)) ? 4'd8 : 4'(merged_count[6:3]);
-  assign copy_bytes  = ((stored_left_q < 16'(copy_avail)) ? 4'(stored_left_q) : copy_avail);
+  // Stored bytes held in the window leave it first, at most a word and at
+  // most the rest of the block per cycle. The count comes from registers
+  // only, because it steers the full window shift. Once the window is empty,
+  // whole beats pass it by, so a stored block runs at a beat per cycle. A
+  // beat that holds more than the block's rest joins the window instead.
+  assign copy_want = (stored_left_q < 16'd8) ? 4'(stored_left_q) : 4'd8;
+  assign copy_held = (win_count[7:3] < 5'(copy_want)) ? 4'(win_count[6:3]) : copy_want;
+  assign copy_bytes = loop_credit ? copy_held : 4'd0;
+  assign copy_beat = beat_bits[6:3];
+  assign copy_direct = loop_credit && (win_count < CNT_W8'(8)) && beat_valid &&
+                       (copy_beat <= copy_want);
 
   // Code-length code lengths in symbol order, and their counts
   always_comb begin
@@ -483,42 +494,41 @@ module ade_dfl_dec
   // Run-length coded lengths
   // ==========================================================================
 
+  // A repeat symbol is finished over two cycles after its result, first its
+  // run and then its end, check and write, so the loop stays idle for two.
   logic [8:0] pos_q;
   logic [3:0] prev_q;
-  logic [8:0] rep_run;
-  logic [9:0] rep_end;
-  logic [3:0] rep_value;
-  logic       lens_step;
   logic       lens_single;
   logic       lens_repeat;
+  logic       rep_pending_q;
+  logic       rep_copy_q;
+  logic [7:0] rep_run_q;
+  logic [7:0] rep_run;
+  logic [9:0] rep_end;
+  logic       rep_bad;
+  logic       lens_step;
   logic [9:0] step_end;
   logic [3:0] step_value;
-  logic       rep_bad;
   logic       lens_last;
 
   assign lens_single = (state_q == C_LENS) && res_valid && !res_trunc && (res_kind == K_LIT);
   assign lens_repeat = (state_q == C_LENS) && res_valid && !res_trunc && (res_kind == K_LEN);
-  assign lens_step   = lens_single || lens_repeat;
+  assign rep_run     = ((res_sym[1:0] == 2'd2) ? 8'd11 : 8'd3) + 8'(res_extra);
 
-  always_comb begin
-    case (res_sym[1:0])
-      2'd0: rep_run = 9'd3 + 9'(res_extra);
-      2'd1: rep_run = 9'd3 + 9'(res_extra);
-      default: rep_run = 9'd11 + 9'(res_extra);
-    endcase
-  end
-
-  assign rep_value  = (res_sym[1:0] == 2'd0) ? prev_q : 4'd0;
-  assign rep_end    = 10'(pos_q) + 10'(rep_run);
-  assign rep_bad    = ((res_sym[1:0] == 2'd0) && (pos_q == '0)) || (rep_end > 10'(total_q));
-  assign step_end   = lens_single ? 10'(pos_q) + 10'd1 : rep_end;
-  assign step_value = lens_single ? res_sym[3:0] : rep_value;
-  assign lens_last  = (step_end == 10'(total_q));
+  assign rep_end     = 10'(pos_q) + 10'(rep_run_q);
+  assign rep_bad     = (rep_copy_q && (pos_q == '0)) || (rep_end > 10'(total_q));
+  assign lens_step   = lens_single || (rep_pending_q && !rep_bad);
+  assign step_end    = lens_single ? 10'(pos_q) + 10'd1 : rep_end;
+  assign step_value  = lens_single ? res_sym[3:0] : (rep_copy_q ? prev_q : 4'd0);
+  assign lens_last   = (step_end == 10'(total_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pos_q           <= '0;
       prev_q          <= '0;
+      rep_pending_q   <= 1'b0;
+      rep_copy_q      <= 1'b0;
+      rep_run_q       <= '0;
       lens_wr_valid_q <= 1'b0;
       ll_wr_lo_q      <= '0;
       ll_wr_hi_q      <= '0;
@@ -526,7 +536,12 @@ module ade_dfl_dec
       d_wr_hi_q       <= '0;
       lens_wr_value_q <= '0;
     end else begin
-      lens_wr_valid_q <= lens_step && !(lens_repeat && rep_bad);
+      rep_pending_q <= lens_repeat;
+      if (lens_repeat) begin
+        rep_copy_q <= (res_sym[1:0] == 2'd0);
+        rep_run_q  <= rep_run;
+      end
+      lens_wr_valid_q <= lens_step;
       if (state_q == C_CLEN_FILL) begin
         pos_q <= '0;
       end else if (lens_step) begin
@@ -557,13 +572,15 @@ module ade_dfl_dec
   logic drain_done;
   assign drain_done = pkt_done && !ll_fill_busy && !d_fill_busy;
 
-  // The stop belongs to an earlier job while that job's END token is still
-  // queued, and it may stay high in the cycle after the copy engine takes it.
-  // It is honoured only once neither holds.
+  // The stop is registered before it steers anything. It belongs to an
+  // earlier job while that job's END token is still queued, and it may stay
+  // high in the cycle after the copy engine takes it, so it is sampled only
+  // when neither holds.
   logic [TOK_CNT_W-1:0] ends_queued_q;
   logic                 end_push;
   logic                 end_pop;
   logic                 end_popped_q;
+  logic                 stop_q;
 
   assign end_push = tok_valid_q && (tok_q.kind == TOK_END);
   assign end_pop  = dec_copy_valid && dec_copy_ready && (dec_copy_token.kind == TOK_END);
@@ -572,16 +589,29 @@ module ade_dfl_dec
     if (!rst_n) begin
       ends_queued_q <= '0;
       end_popped_q  <= 1'b0;
+      stop_q        <= 1'b0;
     end else begin
       end_popped_q <= end_pop;
+      stop_q       <= copy_dec_stop && (ends_queued_q == '0) && !end_pop && !end_popped_q;
       if (end_push != end_pop) begin
         ends_queued_q <= end_push ? ends_queued_q + TOK_CNT_W'(1) : ends_queued_q - TOK_CNT_W'(1);
       end
     end
   end
 
-  assign stopping = copy_dec_stop && (ends_queued_q == '0) && !end_popped_q &&
-                    (state_q >= C_HDR) && (state_q <= C_TAIL);
+  assign stopping = stop_q && (state_q >= C_HDR) && (state_q <= C_TAIL);
+
+  // Every cycle that may consume outside the loop, from registers only
+  always_comb begin
+    case (state_q)
+      C_HDR:    ext_hold = (win_count >= CNT_W8'(3));
+      C_STORED: ext_hold = (win_count[7:3] >= 5'd4);
+      C_COPY:   ext_hold = (win_count >= CNT_W8'(8));
+      C_DYN:    ext_hold = (win_count >= CNT_W8'(14));
+      C_CLEN:   ext_hold = (win_count >= CNT_W8'(hclen_bits_q));
+      default:  ext_hold = 1'b0;
+    endcase
+  end
 
   always_comb begin
     state_d         = state_q;
@@ -604,6 +634,7 @@ module ade_dfl_dec
     ll_fill_syms    = fixed_q ? 9'(LL_SYMS) : hlit_q;
     d_fill_syms     = fixed_q ? 9'(D_SYMS) : 9'(hdist_q);
     job_drop        = 1'b0;
+    in_bypass       = 1'b0;
     win_clear       = 1'b0;
 
     case (state_q)
@@ -660,12 +691,17 @@ module ade_dfl_dec
       end
 
       C_COPY: begin
-        if (loop_credit && (copy_bytes != 4'd0)) begin
+        if (copy_bytes != 4'd0) begin
           ext_bits = {copy_bytes, 3'b000};
           ctl_tok_valid = 1'b1;
-          ctl_tok = '{kind: TOK_LIT, count: copy_bytes, data: merged_low};
+          ctl_tok = '{kind: TOK_LIT, count: copy_bytes, data: win_low};
           if (stored_left_q == 16'(copy_bytes)) state_d = bfinal_q ? C_TAIL : C_HDR;
-        end else if (usable_end && (copy_avail == 4'd0)) begin
+        end else if (copy_direct) begin
+          in_bypass = 1'b1;
+          ctl_tok_valid = 1'b1;
+          ctl_tok = '{kind: TOK_LIT, count: copy_beat, data: beat_data};
+          if (stored_left_q == 16'(copy_beat)) state_d = bfinal_q ? C_TAIL : C_HDR;
+        end else if (usable_end && (win_count < CNT_W8'(8))) begin
           status_d = short_status;
           state_d  = C_END;
         end
@@ -744,12 +780,12 @@ module ade_dfl_dec
         end else if (res_valid && (res_kind == K_ERR)) begin
           status_d = ST_SYMBOL;
           state_d  = C_END;
-        end else if (lens_repeat && rep_bad) begin
+        end else if (rep_pending_q && rep_bad) begin
           status_d = ST_HEADER;
           state_d  = C_END;
         end else if (lens_step && lens_last) begin
           state_d = C_CODES_GO;
-        end else if (lens_repeat) begin
+        end else if (rep_pending_q) begin
           loop_start      = 1'b1;
           loop_start_clen = 1'b1;
           clen_left       = 9'(10'(total_q) - rep_end);
@@ -828,6 +864,7 @@ module ade_dfl_dec
     // A stop from the copy engine ends decoding wherever it stands
     if (stopping) begin
       ext_bits      = '0;
+      in_bypass     = 1'b0;
       loop_start    = 1'b0;
       ctl_tok_valid = 1'b0;
       state_d       = C_END;
@@ -870,6 +907,7 @@ module ade_dfl_dec
       end
       if ((state_q == C_STORED) && (ext_bits != '0)) stored_left_q <= stored_word[15:0];
       if ((state_q == C_COPY) && (ext_bits != '0)) stored_left_q <= stored_left_q - 16'(copy_bytes);
+      if ((state_q == C_COPY) && in_bypass) stored_left_q <= stored_left_q - 16'(copy_beat);
       if (ll_load && !fixed_q) fixed_cached_q <= 1'b0;
       if ((state_q == C_FILL) && (state_d == C_LOOP) && fixed_q) fixed_cached_q <= 1'b1;
     end

@@ -28,7 +28,9 @@ module ade_dfl_dec_chk
     input logic              d_fill_busy,
     input logic [CNT_W8-1:0] win_count,
     input logic              beat_absorb,
-    input logic              beat_valid
+    input logic              beat_valid,
+    input logic              ext_hold,
+    input logic [       6:0] ext_bits
 );
 
   // ==========================================================================
@@ -108,6 +110,9 @@ module ade_dfl_dec_chk
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) win_count <= CNT_W8'(WIN_W));
+
+  a_ext_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (ext_bits != '0) |-> ext_hold);
 
   a_absorb_valid :
   assert property (@(posedge clk) disable iff (!rst_n) beat_absorb |-> beat_valid);

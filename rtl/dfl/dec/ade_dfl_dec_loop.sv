@@ -14,14 +14,14 @@ module ade_dfl_dec_loop
     input  logic [ 6:0] in_bits,
     output logic        in_absorb,
     input  logic        in_end,
+    input  logic        in_bypass,
     input  logic        win_clear,
 
     // Window view and consumption outside the loop
+    input  logic              ext_hold,
     input  logic [       6:0] ext_bits,
     output logic [      63:0] win_low,
     output logic [CNT_W8-1:0] win_count,
-    output logic [      63:0] merged_low,
-    output logic [CNT_W8-1:0] merged_count,
 
     // Loop control
     input  logic       loop_start,
@@ -72,29 +72,35 @@ module ade_dfl_dec_loop
   logic [ WIN_W-1:0] win_q;
   logic [CNT_W8-1:0] cnt_q;
   logic [ WIN_W-1:0] merged;
-  logic [ WIN_W-1:0] shifted_ext;
+  logic              merge;
   logic [ WIN_W-1:0] win_d;
   logic [CNT_W8-1:0] cnt_d;
   logic [       4:0] loop_bits;
   logic              go;
   logic              trunc;
 
-  // A beat joins the window only while it fits whole above the held bits
-  assign in_absorb = in_valid && (cnt_q <= CNT_W8'(64));
+  // A beat joins the window only while it fits whole above the held bits, and
+  // never in a cycle that may consume outside the loop, so the join and the
+  // outside shift are never in series. The hold comes from registers only.
+  // A stored block may take a beat's bytes past the window instead.
+  assign merge     = in_valid && (cnt_q <= CNT_W8'(64)) && !ext_hold && !in_bypass;
+  assign in_absorb = merge || (in_valid && in_bypass);
 
-  assign merged = win_q | (in_absorb ? (WIN_W'(in_data) << cnt_q) : '0);
-  assign merged_count = cnt_q + (in_absorb ? CNT_W8'(in_bits) : '0);
-  assign merged_low = merged[63:0];
-  assign win_low = win_q[63:0];
+  assign merged    = win_q | (merge ? (WIN_W'(in_data) << cnt_q) : '0);
+  assign win_low   = win_q[63:0];
   assign win_count = cnt_q;
 
-  // The outside consumption is never used while the loop runs, so it is
-  // shifted first and the late table total only steers the last five stages.
-  assign shifted_ext = merged >> ext_bits;
-  assign win_d = go ? (shifted_ext >> loop_bits) : shifted_ext;
+  // The loop and the outside consumption never run in the same cycle, and
+  // the late table total steers only the last five shift stages.
+  always_comb begin
+    if (go) win_d = merged >> loop_bits;
+    else if (ext_hold) win_d = win_q >> ext_bits;
+    else win_d = merged;
+  end
 
   // A truncated symbol leaves the count alone, so it never wraps
-  assign cnt_d = merged_count - CNT_W8'(ext_bits) - ((go && !trunc) ? CNT_W8'(loop_bits) : '0);
+  assign cnt_d = cnt_q + (merge ? CNT_W8'(in_bits) : '0) - CNT_W8'(ext_bits) -
+                 ((go && !trunc) ? CNT_W8'(loop_bits) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,8 +244,10 @@ module ade_dfl_dec_loop
 
   always_comb begin
     state_d = state_q;
+    // A short symbol does not stop the loop here, because the decode control
+    // ends the job on its result and halts the loop in the next cycle.
     if (go) begin
-      if (trunc || (entry.kind == K_ERR)) begin
+      if (entry.kind == K_ERR) begin
         state_d = S_IDLE;
       end else begin
         case (state_q)
