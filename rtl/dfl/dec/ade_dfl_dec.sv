@@ -33,9 +33,6 @@ module ade_dfl_dec
     output logic [LEN_W-1:0] dec_ctl_in_bytes
 );
 
-  localparam int TOK_DEPTH = 8;
-  localparam int TOK_W = $bits(token_t);
-  localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
 
   // Code-length code order of RFC 1951
   localparam logic [18:0][4:0] CLEN_ORDER = {
@@ -423,71 +420,36 @@ module ade_dfl_dec
   // Token stage
   // ==========================================================================
 
-  logic                   tok_valid_q;
-  token_t                 tok_q;
-  logic                   fifo_ready;
-  logic   [TOK_CNT_W-1:0] fifo_count;
-  logic   [          8:0] match_len_q;
-  logic   [         12:0] res_extra;
-  logic   [          3:0] res_extra_bits;
-  logic   [          8:0] res_length;
-  logic   [         15:0] res_distance;
+  logic   [6:0] res_repeat_extra;
+  logic         ctl_tok_valid;
+  token_t       ctl_tok;
+  logic         tok_push;
+  logic         tok_room;
+  logic         stop;
 
-  logic                   ctl_tok_valid;
-  token_t                 ctl_tok;
-
-  assign res_extra_bits = extra_bits(
-      res_dist ? MODE_DIST : ((state_q == C_LENS) ? MODE_CLEN : MODE_LITLEN), res_sym
-  );
-  assign res_extra = 13'(res_raw >> res_clen) & ((13'd1 << res_extra_bits) - 13'd1);
-  assign res_length = length_base(res_sym[4:0]) + 9'(res_extra);
-  assign res_distance = 16'(dist_base(res_sym[4:0])) + 16'(res_extra);
-
-  // Three tokens can be in flight behind the credit: the result, the token
-  // register and the symbol decoded in this cycle.
-  assign loop_credit = (fifo_count <= TOK_CNT_W'(TOK_DEPTH - 3));
-
-  logic res_tok;
-  logic res_lit;
-  logic res_match;
-
-  assign res_lit   = (state_q == C_LOOP) && res_valid && !res_trunc && (res_kind == K_LIT) &&
-                     !res_dist;
-  assign res_match = (state_q == C_LOOP) && res_valid && !res_trunc && (res_kind == K_LIT) &&
-                     res_dist;
-  assign res_tok = res_lit || res_match;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tok_valid_q <= 1'b0;
-      tok_q       <= '0;
-      match_len_q <= '0;
-    end else begin
-      tok_valid_q <= res_tok || ctl_tok_valid;
-      if (res_lit) begin
-        tok_q <= '{kind: TOK_LIT, count: 4'd1, data: 64'(res_sym[7:0])};
-      end else if (res_match) begin
-        tok_q <= '{kind: TOK_MATCH, count: 4'd0, data: {32'd0, res_distance, 7'd0, match_len_q}};
-      end else if (ctl_tok_valid) begin
-        tok_q <= ctl_tok;
-      end
-      if ((state_q == C_LOOP) && res_valid && (res_kind == K_LEN)) match_len_q <= res_length;
-    end
-  end
-
-  ade_fifo #(
-      .WIDTH(TOK_W),
-      .DEPTH(TOK_DEPTH)
-  ) u_tok_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tok_valid_q),
-      .in_ready (fifo_ready),
-      .in_data  (tok_q),
-      .out_valid(dec_copy_valid),
-      .out_ready(dec_copy_ready),
-      .out_data (dec_copy_token),
-      .count    (fifo_count)
+  ade_dfl_dec_tok u_tok (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .res_valid       (res_valid),
+      .res_kind        (res_kind),
+      .res_dist        (res_dist),
+      .res_trunc       (res_trunc),
+      .res_sym         (res_sym),
+      .res_clen        (res_clen),
+      .res_raw         (res_raw),
+      .res_symbols     (state_q == C_LOOP),
+      .res_lengths     (state_q == C_LENS),
+      .res_repeat_extra(res_repeat_extra),
+      .ctl_tok_valid   (ctl_tok_valid),
+      .ctl_tok         (ctl_tok),
+      .tok_credit      (loop_credit),
+      .tok_push        (tok_push),
+      .tok_room        (tok_room),
+      .dec_copy_valid  (dec_copy_valid),
+      .dec_copy_ready  (dec_copy_ready),
+      .dec_copy_token  (dec_copy_token),
+      .copy_dec_stop   (copy_dec_stop),
+      .stop            (stop)
   );
 
   // ==========================================================================
@@ -513,7 +475,7 @@ module ade_dfl_dec
 
   assign lens_single = (state_q == C_LENS) && res_valid && !res_trunc && (res_kind == K_LIT);
   assign lens_repeat = (state_q == C_LENS) && res_valid && !res_trunc && (res_kind == K_LEN);
-  assign rep_run     = ((res_sym[1:0] == 2'd2) ? 8'd11 : 8'd3) + 8'(res_extra);
+  assign rep_run     = ((res_sym[1:0] == 2'd2) ? 8'd11 : 8'd3) + 8'(res_repeat_extra);
 
   assign rep_end     = 10'(pos_q) + 10'(rep_run_q);
   assign rep_bad     = (rep_copy_q && (pos_q == '0)) || (rep_end > 10'(total_q));
@@ -572,34 +534,7 @@ module ade_dfl_dec
   logic drain_done;
   assign drain_done = pkt_done && !ll_fill_busy && !d_fill_busy;
 
-  // The stop is registered before it steers anything. It belongs to an
-  // earlier job while that job's END token is still queued, and it may stay
-  // high in the cycle after the copy engine takes it, so it is sampled only
-  // when neither holds.
-  logic [TOK_CNT_W-1:0] ends_queued_q;
-  logic                 end_push;
-  logic                 end_pop;
-  logic                 end_popped_q;
-  logic                 stop_q;
-
-  assign end_push = tok_valid_q && (tok_q.kind == TOK_END);
-  assign end_pop  = dec_copy_valid && dec_copy_ready && (dec_copy_token.kind == TOK_END);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ends_queued_q <= '0;
-      end_popped_q  <= 1'b0;
-      stop_q        <= 1'b0;
-    end else begin
-      end_popped_q <= end_pop;
-      stop_q       <= copy_dec_stop && (ends_queued_q == '0) && !end_pop && !end_popped_q;
-      if (end_push != end_pop) begin
-        ends_queued_q <= end_push ? ends_queued_q + TOK_CNT_W'(1) : ends_queued_q - TOK_CNT_W'(1);
-      end
-    end
-  end
-
-  assign stopping = stop_q && (state_q >= C_HDR) && (state_q <= C_TAIL);
+  assign stopping   = stop && (state_q >= C_HDR) && (state_q <= C_TAIL);
 
   // Every cycle that may consume outside the loop, from registers only
   always_comb begin

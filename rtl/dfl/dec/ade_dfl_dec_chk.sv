@@ -21,8 +21,8 @@ module ade_dfl_dec_chk
     input logic   dec_ctl_done,
 
     // Internal state
-    input logic              tok_valid_q,
-    input logic              fifo_ready,
+    input logic              tok_push,
+    input logic              tok_room,
     input logic              loop_busy,
     input logic              ll_fill_busy,
     input logic              d_fill_busy,
@@ -91,7 +91,7 @@ module ade_dfl_dec_chk
       (dec_copy_token.data[3:0] != ST_DISTANCE) && (dec_copy_token.data[3:0] != ST_OVERRUN));
 
   a_tok_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid_q |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_room);
 
   a_in_ready_job :
   assert property (@(posedge clk) disable iff (!rst_n) inflate_in_tready |-> job_open_q);

@@ -6,4 +6,5 @@ ade_dfl_dec_pkg.sv
 ade_dfl_dec_in.sv
 ade_dfl_dec_loop.sv
 ade_dfl_dec_build.sv
+ade_dfl_dec_tok.sv
 ade_dfl_dec.sv
