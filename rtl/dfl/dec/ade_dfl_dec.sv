@@ -33,7 +33,6 @@ module ade_dfl_dec
     output logic [LEN_W-1:0] dec_ctl_in_bytes
 );
 
-
   // Code-length code order of RFC 1951
   localparam logic [18:0][4:0] CLEN_ORDER = {
     5'd15,
@@ -391,7 +390,7 @@ module ade_dfl_dec
     end
   end
 
-  // Fixed code lengths
+  // Builder loads: the fixed code lengths, or the code-length code
   always_comb begin
     for (int sym = 0; sym < LL_SYMS; sym++) begin
       if (fixed_q) begin
