@@ -24,3 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*ade_common_chk.sv" -match "*'rd_ptr_q'*"
 // The block transfers name their abort flag after the specification's term.
 // It clashes with a C++ library name only in Verilator's own output.
 lint_off -rule SYMRSVDWORD -file "*ade_dfl_pkg.sv" -match "*'abort'*"
+
+// One table builder serves both codes. The literal/length side never reads
+// the empty flag, and the distance side has no end-of-block length.
+lint_off -rule UNUSEDSIGNAL -file "*ade_dfl_dec.sv" -match "*'ll_empty'*"
+lint_off -rule UNUSEDSIGNAL -file "*ade_dfl_dec.sv" -match "*'d_lens_eob'*"
