@@ -75,6 +75,8 @@ module ade_dfl_dec_loop
   logic              merge;
   logic [ WIN_W-1:0] win_d;
   logic [CNT_W8-1:0] cnt_d;
+  logic [CNT_W8-1:0] cnt_base;
+  logic [  CNT_W8:0] cnt_sub;
   logic [       4:0] loop_bits;
   logic              go;
   logic              trunc;
@@ -98,9 +100,12 @@ module ade_dfl_dec_loop
     else win_d = merged;
   end
 
-  // A truncated symbol leaves the count alone, so it never wraps
-  assign cnt_d = cnt_q + (merge ? CNT_W8'(in_bits) : '0) - CNT_W8'(ext_bits) -
-                 ((go && !trunc) ? CNT_W8'(loop_bits) : '0);
+  // A short symbol takes more bits than are held, and only there can the
+  // count go below zero. It is clamped at zero by the borrow, which keeps the
+  // short-symbol compare off the count path.
+  assign cnt_base = cnt_q + (merge ? CNT_W8'(in_bits) : '0) - CNT_W8'(ext_bits);
+  assign cnt_sub  = {1'b0, cnt_base} - (go ? (CNT_W8 + 1)'(loop_bits) : '0);
+  assign cnt_d    = cnt_sub[CNT_W8] ? '0 : cnt_sub[CNT_W8-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
