@@ -111,6 +111,10 @@ module ade_dfl_dec_chk
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) win_count <= CNT_W8'(WIN_W));
 
+  // Header fields and stored bytes are never taken while the loop runs
+  a_ext_loop_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ext_bits != '0) |-> !loop_busy);
+
   a_ext_held :
   assert property (@(posedge clk) disable iff (!rst_n) (ext_bits != '0) |-> ext_hold);
 
