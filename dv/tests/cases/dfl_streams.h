@@ -29,8 +29,8 @@ struct ZlibSetting {
 // Levels 0, 1, 6 and 9, then the four strategies at level 6
 const std::vector<ZlibSetting>& zlib_settings();
 
-// Raw deflate (window bits -15, memory level 8)
-Bytes zlib_deflate(const Bytes& data, int level, int strategy);
+// Raw deflate (memory level 8) with a window of 2^window_log bytes
+Bytes zlib_deflate(const Bytes& data, int level, int strategy, int window_log = 15);
 
 // Raw inflate of a whole stream. True only when the stream ends its final
 // block, and then consumed gives the bytes used.
@@ -91,7 +91,8 @@ Bytes dynamic_stream(const std::vector<Token>& tokens);
 // data)
 Bytes stored_stream(const Bytes& data, size_t block_size = 65535);
 
-// count empty stored blocks, then the tail in stored blocks, the last final
+// Empty stored blocks, count of them, then the tail in stored blocks with the
+// last one final
 Bytes empty_stored_stream(int count, const Bytes& tail);
 
 // ============================================================================

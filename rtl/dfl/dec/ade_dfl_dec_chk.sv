@@ -21,14 +21,16 @@ module ade_dfl_dec_chk
     input logic   dec_ctl_done,
 
     // Internal state
-    input logic              tok_valid_q,
-    input logic              fifo_ready,
+    input logic              tok_push,
+    input logic              tok_room,
     input logic              loop_busy,
     input logic              ll_fill_busy,
     input logic              d_fill_busy,
     input logic [CNT_W8-1:0] win_count,
     input logic              beat_absorb,
-    input logic              beat_valid
+    input logic              beat_valid,
+    input logic              ext_hold,
+    input logic [       6:0] ext_bits
 );
 
   // ==========================================================================
@@ -89,7 +91,7 @@ module ade_dfl_dec_chk
       (dec_copy_token.data[3:0] != ST_DISTANCE) && (dec_copy_token.data[3:0] != ST_OVERRUN));
 
   a_tok_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid_q |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_room);
 
   a_in_ready_job :
   assert property (@(posedge clk) disable iff (!rst_n) inflate_in_tready |-> job_open_q);
@@ -108,6 +110,13 @@ module ade_dfl_dec_chk
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) win_count <= CNT_W8'(WIN_W));
+
+  // Header fields and stored bytes are never taken while the loop runs
+  a_ext_loop_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ext_bits != '0) |-> !loop_busy);
+
+  a_ext_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (ext_bits != '0) |-> ext_hold);
 
   a_absorb_valid :
   assert property (@(posedge clk) disable iff (!rst_n) beat_absorb |-> beat_valid);
