@@ -41,7 +41,8 @@ Every unit takes ``rst_sync_n`` from the top's reset synchronizer as its
 -----------------
 
 The control unit starts a compress job by handing its length to the matcher
-(``ctl_match_job_*``). The matcher pulses ``match_ctl_done`` with the status
+(``ctl_match_job_*``). It withdraws an offer that has not been taken when
+CTRL clears the direction's enable, and the same holds for ``ctl_dec_job_*``. The matcher pulses ``match_ctl_done`` with the status
 (OK or FRAMING), the input byte count and the CRC once the job's input packet
 has been taken up to ``tlast``. The encoder pulses ``enc_ctl_done`` with the
 output byte count once the last beat of the job's output packet has been

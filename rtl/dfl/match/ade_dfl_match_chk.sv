@@ -47,10 +47,12 @@ module ade_dfl_match_chk
   // Handshakes
   // ==========================================================================
 
+  // The control unit withdraws an offer when its enable is cleared, so only
+  // the length of an offer that stays is checked
   a_job_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    ctl_match_job_valid && !ctl_match_job_ready |=> ctl_match_job_valid && $stable(
+    ctl_match_job_valid && !ctl_match_job_ready |=> !ctl_match_job_valid || $stable(
       ctl_match_job_len
   ));
 
