@@ -195,15 +195,21 @@ class Bench {
 
   // Inputs stay offered through the reset. The control unit and the copy
   // engine are in reset as well, so only the block's own input is checked.
+  //
+  // The clock starts low and rst_n is evaluated high, then low, so the
+  // asserting edge reaches every flop with an asynchronous reset before the
+  // outputs are checked.
   void reset() {
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     top_->ctl_dec_job_valid = 1;
     top_->inflate_in_tvalid = 1;
     top_->dec_copy_ready = 1;
     top_->copy_dec_stop = 0;
-    tick();
+    top_->eval();
     for (int i = 0; i < 4; i++) {
-      top_->eval();
       if (top_->inflate_in_tready) {
         printf("FAIL inflate_in_tready high in reset\n");
         fail_count_++;

@@ -593,14 +593,21 @@ class Bench {
 
   // A descriptor stays offered through the reset. The block buffer is in
   // reset as well, so only the tree builder's own transfers are checked.
+  //
+  // The clock starts low and rst_n is evaluated high, then low, so the
+  // asserting edge reaches every flop with an asynchronous reset before the
+  // outputs are checked. A random initial clock of 1 would hide the first
+  // rising edge, and a random rst_n of 0 would hide the falling edge.
   void reset() {
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     top_->blk_tree_valid = 1;
     top_->tree_enc_ready = 1;
     top_->enc_tree_set_free = 0;
-    tick();
+    top_->eval();
     for (int i = 0; i < 4; i++) {
-      top_->eval();
       if (top_->tree_enc_valid) fail("tree_enc_valid high in reset");
       if (top_->tree_enc_wr_en) fail("tree_enc_wr_en high in reset, cycle " + std::to_string(i + 1) + " of the reset");
       tick();
