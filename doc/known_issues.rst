@@ -23,19 +23,6 @@ following table. The test runner reports each of them as an expected failure.
        the failed record wrote, as the specification states, and the words
        it did not write keep plaintext of earlier records that passed
        (section 3, Open buffer residue).
-   * - dfl_unit_tree_slow
-     - A literal/length alphabet whose Huffman tree is 18 deep (literal
-       counts 1, 2, 3, 5 and on to 4,181, with end of block 1) gets one length
-       of 14 where the steps of specification section 5.4 give 15. The code
-       written is over-subscribed, so zlib's inflate would refuse the block.
-       Trees 16 and 17 deep are coded as specified.
-   * - dfl_unit_tree_fast
-     - The same block as ``dfl_unit_tree_slow``, run at full rate.
-   * - dfl_unit_tree_reset
-     - The tree builder raises ``tree_enc_wr_en`` for one cycle in reset
-       when it starts from a random state, so a write strobe comes from a
-       flop that reset does not clear. The jobs rerun after the reset also
-       hold the block of ``dfl_unit_tree_slow``.
 
 2 Missed Targets
 ================
