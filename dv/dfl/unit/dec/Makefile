@@ -45,9 +45,14 @@ VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_dec \
 # Targets
 # ============================================================================
 
-.PHONY: test test-min clean run-default run-min
+.PHONY: test test-min test-long clean run-default run-min
 
 test: run-default
+
+# Every truncation size, every flip and the larger zlib inputs, kept out of CI
+# for its run time
+test-long: $(BUILD_DIR)/default/Vtb_dfl_dec
+	$< +seed=$(SEED) +long=1 +verilator+seed+$(SEED) +verilator+rand+reset+2 +known=$(REPO)/doc/known_issues.rst
 
 # The smallest build checks a window of 4,096 bytes
 test-min: run-min

@@ -46,6 +46,10 @@ static const uint32_t kInfWindow = 1u << ADE_DFL_INF_WINDOW_LOG;
 static const uint32_t kOutMaxAll = (1u << 24) - 1;
 static const uint64_t kIdleLimit = 100000;
 
+// The long run (+long=1) keeps every size and every flip; the default run
+// thins them to fit the time of a CI check
+static bool long_run = false;
+
 enum TokenKind { TOK_START = 0, TOK_LIT = 1, TOK_MATCH = 2, TOK_END = 3 };
 
 static dfl::Params build_params() {
@@ -462,6 +466,11 @@ static void add_zlib_jobs(std::vector<Job>& jobs) {
       {"zeros20k", Bytes(20000, 0)},
       {"one_byte", Bytes(1, 'x')},
   };
+  if (!long_run) {
+    inputs.erase(inputs.begin() + 2);
+    inputs[3] = {"runs3k", ds::runs_bytes(15, 3000)};
+    inputs[4] = {"zeros6k", Bytes(6000, 0)};
+  }
   for (const Input& input : inputs)
     for (const ds::ZlibSetting& setting : ds::zlib_settings()) {
       Bytes stream =
@@ -572,9 +581,12 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"huffman", ds::zlib_deflate(dfl::corpus_text(56, 100), 6, Z_HUFFMAN_ONLY)},
   };
   for (auto& item : shorts)
-    for (size_t size = 1; size < item.second.size(); size++)
+    for (size_t size = 1; size < item.second.size(); size++) {
+      bool near_end = size + 3 >= item.second.size();
+      if (!long_run && size > 4 && !near_end && size % 4) continue;
       jobs.push_back(stream_job("trunc_" + item.first + "_" + std::to_string(size),
                                 ds::truncate(item.second, size)));
+    }
 
   // Random bit flips
   std::mt19937_64 rng(seed);
@@ -585,7 +597,7 @@ static void add_hostile_jobs(std::vector<Job>& jobs, uint64_t seed) {
       {"stored", ds::stored_stream(ds::random_bytes(60, 300), 100)},
   };
   for (auto& item : flips)
-    for (int i = 0; i < 40; i++) {
+    for (int i = 0; i < (long_run ? 40 : 12); i++) {
       size_t bit = rng() % (item.second.size() * 8);
       Bytes stream = ds::flip_bit(item.second, bit);
       if (i % 4 == 3) stream = ds::flip_bit(stream, rng() % (item.second.size() * 8));
@@ -626,6 +638,7 @@ int main(int argc, char** argv) {
   std::unique_ptr<VerilatedContext> context(new VerilatedContext);
   context->commandArgs(argc, argv);
   uint64_t seed = plusarg(argc, argv, "+seed=", 1);
+  long_run = plusarg(argc, argv, "+long=", 0);
   dfl::Params params = build_params();
   std::set<std::string> known;
   for (int i = 1; i < argc; i++)
