@@ -328,6 +328,40 @@ TB_TEST(dfl_dec_len258) {
 }
 
 // ============================================================================
+// Longest codes
+// ============================================================================
+
+// Literal counts that follow the Fibonacci numbers give a Huffman tree deeper
+// than 15, so the limited code has 15-bit codes and the code-length code
+// needs all 19 entries of HCLEN. The hand-built and zlib streams both carry it.
+TB_TEST(dfl_dec_long_codes) {
+  std::vector<Known> known;
+  for (int symbols : {18, 22}) {
+    Bytes data;
+    uint32_t previous = 1;
+    uint32_t count = 1;
+    for (int sym = 0; sym < symbols; ++sym) {
+      data.insert(data.end(), count, static_cast<uint8_t>(0x20 + 3 * sym));
+      const uint32_t next = previous + count;
+      previous = count;
+      count = next;
+    }
+    // Spread the bytes so no run or repeat gives the encoders a match
+    for (size_t i = data.size() - 1; i > 0; --i) {
+      std::swap(data[i], data[env.random() % (i + 1)]);
+    }
+    if (data.size() > inf_window(env)) data.resize(inf_window(env));
+    const std::string tag = std::to_string(symbols);
+    known.push_back({env.decompress(ds::dynamic_stream(ds::literals(data)), kOutMaxAll), data,
+                     "dynamic_" + tag});
+    known.push_back({env.decompress(ds::zlib_deflate(data, 6, Z_HUFFMAN_ONLY), kOutMaxAll), data,
+                     "huffman_" + tag});
+  }
+  env.run_until_idle();
+  check_known(env, known);
+}
+
+// ============================================================================
 // Output limit
 // ============================================================================
 
