@@ -36,6 +36,12 @@ following table. The test runner reports each of them as an expected failure.
        when it starts from a random state, so a write strobe comes from a
        flop that reset does not clear. The jobs rerun after the reset also
        hold the block of ``dfl_unit_tree_slow``.
+   * - dfl_regs_enable_running
+     - CMP_EN is cleared while a started compress job runs and the next job
+       waits for the matcher. The control unit takes back its job offer to
+       the matcher before the matcher has taken it, and the matcher
+       checker's job hold assertion (``a_job_hold``) stops the simulation.
+       The same sequence with DEC_EN passes.
 
 2 Missed Targets
 ================

@@ -215,20 +215,30 @@ TB_TEST(dfl_regs_enables) {
   env.run_until_idle();
   status = env.reg_read(kRegStatus);
   if (status != 0x1) env.fail("STATUS 0x%08x after the queues drained", status);
+}
 
-  // A job that has started runs to its end when its enable is cleared, and
-  // the next one waits
-  const int running = env.compress(text_bytes(500, 40000));
-  const int waiting = env.compress(text_bytes(501, 1000));
-  env.run_until([&env, running] { return env.job(running).first_in_cycle != 0; }, 10000);
-  env.reg_write(kRegCtrl, 0x2);
-  if (!env.run_until([&env, running] { return env.job(running).cpl_done; }, 200000)) {
-    env.fail("a started job did not finish after CMP_EN was cleared");
+// A job that has started runs to its end when its enable is cleared, and the
+// next one waits
+TB_TEST(dfl_regs_enable_running) {
+  for (int op : {kDecompress, kCompress}) {
+    const std::vector<uint8_t> first = text_bytes(500, 40000);
+    const std::vector<uint8_t> second = text_bytes(501, 1000);
+    const int running = op == kCompress ? env.compress(first) : env.decompress(zlib_deflate(first, 6), 40000);
+    const int waiting = op == kCompress ? env.compress(second) : env.decompress(zlib_deflate(second, 6), 1000);
+    env.run_until([&env, running] { return env.job(running).first_in_cycle != 0; }, 10000);
+    env.reg_write(kRegCtrl, op == kCompress ? 0x2 : 0x1);
+    if (!env.run_until([&env, running] { return env.job(running).cpl_done; }, 200000)) {
+      env.fail("%s: a started job did not finish after its enable was cleared", op == kCompress ? "compress" : "decompress");
+    }
+    env.run_cycles(2000);
+    if (env.job(waiting).first_in_cycle != 0) {
+      env.fail("%s: a queued job started while its enable was clear", op == kCompress ? "compress" : "decompress");
+    }
+    env.reg_write(kRegCtrl, 0x3);
+    env.run_until_idle();
+    std::printf("%s: the started job finished and the queued one waited for its enable\n",
+                op == kCompress ? "compress" : "decompress");
   }
-  env.run_cycles(2000);
-  if (env.job(waiting).first_in_cycle != 0) env.fail("a queued job started while CMP_EN was clear");
-  env.reg_write(kRegCtrl, 0x3);
-  env.run_until_idle();
 }
 
 // ============================================================================
