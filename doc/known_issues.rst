@@ -42,6 +42,10 @@ following table. The test runner reports each of them as an expected failure.
        the matcher before the matcher has taken it, and the matcher
        checker's job hold assertion (``a_job_hold``) stops the simulation.
        The same sequence with DEC_EN passes.
+   * - dfl_regs_enable_toggle
+     - Clears CMP_EN and DEC_EN at random under traffic and fails in the
+       same way as ``dfl_regs_enable_running``. The same traffic with only
+       DEC_EN toggled passes (``dfl_regs_dec_enable_toggle``).
 
 2 Missed Targets
 ================

@@ -499,4 +499,29 @@ TB_TEST(dfl_regs_same_cycle) {
   env.run_until_idle();
 }
 
+// Enables toggled at random under traffic in both directions. Every job
+// still ends as predicted once its enable is back.
+static void toggle_enables(Env& env, uint32_t toggled) {
+  env.job_free_order = true;
+  for (int i = 0; i < 24; ++i) {
+    const std::vector<uint8_t> plain = text_bytes(600 + i, 200 + env.random() % 6000);
+    if (i % 2 == 0) {
+      env.compress(plain);
+    } else {
+      env.decompress(zlib_deflate(plain, 1 + i % 9), static_cast<uint32_t>(plain.size()));
+    }
+  }
+  while (!env.idle() && env.errors() == 0) {
+    env.reg_write(kRegCtrl, 0x3 & ~(static_cast<uint32_t>(env.random()) & toggled));
+    env.run_cycles(env.random() % 600);
+    env.reg_write(kRegCtrl, 0x3);
+    env.run_cycles(env.random() % 900);
+  }
+  env.run_until_idle();
+}
+
+TB_TEST(dfl_regs_enable_toggle) { toggle_enables(env, 0x3); }
+
+TB_TEST(dfl_regs_dec_enable_toggle) { toggle_enables(env, 0x2); }
+
 }  // namespace tb
