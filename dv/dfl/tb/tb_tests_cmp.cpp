@@ -536,6 +536,30 @@ TB_TEST(dfl_both_directions) {
 }
 
 // ============================================================================
+// Slow ports
+// ============================================================================
+
+// Sparse input beats, rare output ready and a slow host, so every queue and
+// skid buffer fills and drains many times
+TB_TEST(dfl_slow_ports) {
+  env.job_free_order = true;
+  env.packet_gap_max = 20;
+  env.job_gap_max = 30;
+  env.poll_gap_max = 300;
+  env.axi_ready_probability = 0.3;
+  const double levels[][2] = {{0.15, 0.1}, {0.05, 0.9}, {0.9, 0.05}};
+  for (const auto& level : levels) {
+    set_backpressure(env, level[0], level[1]);
+    for (int job = 0; job < 6; ++job) {
+      env.compress(mixed_bytes(env, env.random() % 2500, job));
+      const std::vector<uint8_t> plain = mixed_bytes(env, 1 + env.random() % 2500, job + 1);
+      env.decompress(zlib_deflate(plain, 1 + job), static_cast<uint32_t>(plain.size()));
+    }
+    env.run_until_idle();
+  }
+}
+
+// ============================================================================
 // Random traffic
 // ============================================================================
 
