@@ -57,15 +57,17 @@ following table.
      - A 2^9-entry primary table whose entries give the total bits consumed,
        one loop cycle per literal or length, the distance on the next cycle,
        a secondary table for long codes.
-     - Synthesis of the symbol loop alone (``make synth BLOCK=dfl
-       UNIT=ade_dfl_dec_loop``); ``dfl_perf_inflate_text``
+     - Synthesis of the symbol loop alone with the full 2^9 and 2^8
+       primary tables, +32.6 ps in the layout estimate (``make synth
+       BLOCK=dfl UNIT=ade_dfl_dec_loop``); ``dfl_perf_inflate_text``, 3.77
+       output bytes per cycle
    * - DF-05
      - medium
      - A compress job of 2^24 - 1 random bytes is sent as 1,024 stored
        blocks, 16,782,335 bytes, which a 24-bit output count wraps.
      - The output bound is stated, and every output byte count is 25 bits
        wide.
-     - ``dfl_df05_max_job``
+     - ``dfl_df05_max_job`` (long group, ``make -C dv/dfl test-long``)
    * - DF-06
      - medium
      - The plan argued that aliased hash entries were safe from the stored 4

@@ -160,3 +160,68 @@ the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
+
+4 DEFLATE Engine Open Points
+============================
+
+The DEFLATE engine meets every target of its plan in ``make test`` (README
+section 6). Its open points, the checks not yet run and the weaknesses found
+so far are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - Coverage, proofs and layout not run
+     - The DEFLATE engine is not yet part of ``make coverage``, ``make
+       formal`` or ``make pnr``. Line and branch coverage, the proofs of the
+       plan (output limit and history reads of the copy engine, job
+       conservation in the control unit) and the layout were not run for it.
+   * - Longest compress job outside CI
+     - ``dfl_df05_max_job`` (DF-05) compresses 2^24 - 1 random bytes in
+       about 2.6 million cycles, about 13 minutes in the simulator, so it is
+       in the long group (``make -C dv/dfl test-long``), which CI does not
+       run. It passed once on the current design.
+   * - Netlist slack before repair
+     - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
+       every unit and the top (+114.4 ps), but the netlist as written has
+       negative slack (the top -1,255.8 ps, ade_dfl_copy -1,090.2 ps,
+       ade_dfl_match -613.7 ps) on high-fanout nets that synthesis leaves to
+       layout buffering.
+   * - Thin synthesis margins
+     - ade_dfl_match meets the clock by 3.7 ps and its parse loop alone by
+       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
+       ade_dfl_copy by 16.9 ps. The worst paths of the matcher and the copy
+       engine run through the CRC-32 step.
+   * - Literal-only blocks
+     - A block that holds only literals and is sent dynamic takes a cycle
+       per four literals in the encoder, so 64 KiB of such data compresses at
+       3.30 input bytes per cycle (``dfl_perf_deflate_literal``), below the
+       4 bytes per cycle of the text and random targets. Streams of
+       Huffman-only or RLE strategy decompress at about one byte per cycle,
+       because the symbol loop decodes one literal per cycle.
+   * - Matcher rate on long text
+     - Past 64 KiB of a job, each hash entry older than 2^16 bytes is
+       checked through the parser's history read port, which holds the
+       pipeline. The matcher then takes about 7.5 bytes per cycle on text.
+       The encoder sets the compress rate on text, so the target is met.
+   * - Tree builder bound
+     - The worst case of 1,536 cycles per block rests on a random search of
+       the length-limit step (at most about 45 cycles found) and on an
+       assertion in every simulation, not on a proof. The worst block seen
+       takes 1,409 cycles (``make -C dv/dfl/unit/tree test``).
+   * - Unit size
+     - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
+       about 108,000 and ade_dfl_tree about 87,000, above the size that is
+       laid out whole.
+   * - Untested from the ports
+     - The saturation of IN_BYTES needs an input packet above 16 MiB and is
+       not tested. A CPL3 read or an IRQ_STATUS clear in the exact cycle of
+       a completion push is checked by assertions in ade_dfl_ctl_chk and by
+       the completion poller, not by a directed test.
+   * - Decoder file length
+     - ``ade_dfl_dec.sv`` is about 860 lines, of which about 230 are
+       instance connections, past the split guide of about 600 lines of
+       logic.
