@@ -374,6 +374,10 @@ at the first error in stream order.
   but the packet had a faulty beat, it ends with FRAMING. Otherwise it ends
   with OK.
 - Padding bits in the last byte and before stored LEN are not checked.
+- A symbol is decoded once its code and all its extra bits are present, so a
+  symbol cut off in its extra bits ends with TRUNCATED or FRAMING before any
+  check of its value, and a literal or stored byte whose bits are missing
+  ends that way even when the output is already full.
 
 On an error, the bytes of every symbol decoded before the failing one have
 been sent, and the error beat follows. The job's remaining input is taken up
@@ -385,7 +389,7 @@ symbol.
 --------------------------------
 
 A match is checked when its distance has been decoded. A distance above the
-bytes sent so far in the job, or above INF_WINDOW, ends with DISTANCE. A
+bytes sent so far in the job, or above INF_WINDOW, ends with DISTANCE. Else, a
 match whose bytes would take the job's output past ``job_out_max`` ends with
 OVERRUN, and none of its bytes is sent. A literal or stored byte is sent when
 fewer than ``job_out_max`` bytes have been sent, and otherwise ends the job
