@@ -389,7 +389,7 @@ symbol.
 --------------------------------
 
 A match is checked when its distance has been decoded. A distance above the
-bytes sent so far in the job, or above INF_WINDOW, ends with DISTANCE. Else, a
+bytes sent so far in the job, or above INF_WINDOW, ends with DISTANCE. Otherwise a
 match whose bytes would take the job's output past ``job_out_max`` ends with
 OVERRUN, and none of its bytes is sent. A literal or stored byte is sent when
 fewer than ``job_out_max`` bytes have been sent, and otherwise ends the job
