@@ -50,8 +50,8 @@ following table.
 3 Weaknesses and Open Points
 ============================
 
-The points below were found by the tests, by the unit designers or by reading
-the design, and are not fixed. Each has its reason.
+The points below were found by the tests, by synthesis or layout, or by
+reading the design, and are not fixed. Each has its reason.
 
 .. list-table::
    :header-rows: 1
