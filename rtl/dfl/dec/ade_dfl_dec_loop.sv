@@ -190,35 +190,25 @@ module ade_dfl_dec_loop
   logic [ D_SEC_W-1:0] d_sec_idx;
   logic [LL_SEC_W-1:0] sec_idx_q;
 
-  always_comb begin
+  function automatic logic [15:0] sec_rank(logic [MAX_LEN-1:0] window, int prim_bits,
+                                           logic [MAX_LEN:0][15:0] limit,
+                                           logic [MAX_LEN:0][15:0] delta);
     logic [15:0] value;
     logic        found;
-    ll_sec_idx = '0;
+    sec_rank = '0;
     found = 1'b0;
-    for (int len = LL_PRIM_BITS + 1; len <= MAX_LEN; len++) begin
+    for (int len = prim_bits + 1; len <= MAX_LEN; len++) begin
       value = '0;
-      for (int b = 0; b < len; b++) value[len-1-b] = win_q[b];
-      if (!found && (value < ll_limit[len])) begin
+      for (int b = 0; b < len; b++) value[len-1-b] = window[b];
+      if (!found && (value < limit[len])) begin
         found = 1'b1;
-        ll_sec_idx = LL_SEC_W'(value + ll_delta[len]);
+        sec_rank = value + delta[len];
       end
     end
-  end
+  endfunction
 
-  always_comb begin
-    logic [15:0] value;
-    logic        found;
-    d_sec_idx = '0;
-    found = 1'b0;
-    for (int len = D_PRIM_BITS + 1; len <= MAX_LEN; len++) begin
-      value = '0;
-      for (int b = 0; b < len; b++) value[len-1-b] = win_q[b];
-      if (!found && (value < d_limit[len])) begin
-        found = 1'b1;
-        d_sec_idx = D_SEC_W'(value + d_delta[len]);
-      end
-    end
-  end
+  assign ll_sec_idx = LL_SEC_W'(sec_rank(win_q[MAX_LEN-1:0], LL_PRIM_BITS, ll_limit, ll_delta));
+  assign d_sec_idx  = D_SEC_W'(sec_rank(win_q[MAX_LEN-1:0], D_PRIM_BITS, d_limit, d_delta));
 
   // ==========================================================================
   // Symbol loop
