@@ -167,8 +167,8 @@ synth:
 	for top in $(SYNTH_TOPS); do \
 	  rm -f $(SYNTH_DIR)/$$top.slack; \
 	  echo "synth: $$top"; \
-	  case $$top in ade_dfl_*) build_f=rtl/build_dfl_default.f; design_f=$(dfl_DESIGN_F);; \
-	    *) build_f=rtl/build_default.f; design_f=$(cte_DESIGN_F);; esac; \
+	  case $$top in ade_dfl_*) build_f=$(call dfl_BUILD_F,default); design_f=$(dfl_DESIGN_F);; \
+	    *) build_f=$(call cte_BUILD_F,default); design_f=$(cte_DESIGN_F);; esac; \
 	  $(call synth_cmd,$$top,$$build_f,$$design_f,$(SYNTH_DIR)) || \
 	    { echo "synth: $$top failed, see $(SYNTH_DIR)/$$top.log"; status=1; }; \
 	done; \
