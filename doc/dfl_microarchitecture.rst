@@ -787,8 +787,10 @@ submodules of the following table.
 ==================  ============================================================
 Module              Work
 ==================  ============================================================
-ade_dfl_dec         job intake, block and dynamic header fields, run-length
-                    coded lengths, decode control and status, done
+ade_dfl_dec         connections of the submodules below
+ade_dfl_dec_seq     job intake, block and dynamic header fields, stored-block
+                    copy, decode control and status, done
+ade_dfl_dec_lens    code-length code, builder loads, run-length coded lengths
 ade_dfl_dec_tok     length and distance values, token register, eight-entry
                     token queue (``ade_fifo``), stop sampling
 ade_dfl_dec_in      input register, framing classes of each beat, input byte
@@ -799,6 +801,12 @@ ade_dfl_dec_build   code lengths and counts, canonical codes, code checks,
                     table fill (one instance per alphabet)
 ade_dfl_dec_pkg     table entry, loop states, extra-bit and base tables
 ==================  ============================================================
+
+The sequencer (``ade_dfl_dec_seq``) holds the decode state and tells the
+other stages which phase it is in. The code-length stage
+(``ade_dfl_dec_lens``) turns the code-length symbols of the loop into writes
+of both builders and reports each run back to the sequencer, which checks it
+and restarts the loop.
 
 A job starts with a START token that carries ``job_out_max``. The decoder then
 parses block headers, sends stored bytes as LIT tokens of up to eight bytes,

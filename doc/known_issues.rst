@@ -221,7 +221,3 @@ so far are listed in the following table.
        not tested. A CPL3 read or an IRQ_STATUS clear in the exact cycle of
        a completion push is checked by assertions in ade_dfl_ctl_chk and by
        the completion poller, not by a directed test.
-   * - Decoder file length
-     - ``ade_dfl_dec.sv`` is about 860 lines, of which about 230 are
-       instance connections, past the split guide of about 600 lines of
-       logic.
