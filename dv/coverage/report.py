@@ -72,7 +72,7 @@ def excluded(rules, name, line=None, root="."):
     return False
 
 
-def read_lines(path, root, rules):
+def read_lines(path, root, rules, scope):
     """Line counts per repository path from the lcov file, any instance counting."""
     lines = collections.defaultdict(dict)
     name = None
@@ -81,7 +81,7 @@ def read_lines(path, root, rules):
             text = text.strip()
             if text.startswith("SF:"):
                 name = os.path.relpath(os.path.realpath(text[3:]), root)
-                if not name.startswith("rtl/") or excluded(rules, name):
+                if not name.startswith(scope) or excluded(rules, name):
                     name = None
             elif name is not None and text.startswith("DA:"):
                 line, count = text[3:].split(",")[:2]
@@ -105,7 +105,7 @@ def read_points(path, root):
     return points
 
 
-def read_branches(points, root, rules):
+def read_branches(points, root, rules, scope):
     """Branch counts summed over instances, keyed by line, column and kind.
 
     The lcov file is not used for branches, because it repeats a branch once
@@ -114,7 +114,7 @@ def read_branches(points, root, rules):
     branches = collections.defaultdict(dict)
     for fields, count in points:
         name = fields["f"]
-        if fields.get("t") != "branch" or not name.startswith("rtl/") or excluded(rules, name):
+        if fields.get("t") != "branch" or not name.startswith(scope) or excluded(rules, name):
             continue
         line = int(fields.get("l", 0))
         if excluded(rules, name, line, root):
@@ -158,19 +158,23 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--data", required=True)
     parser.add_argument("--tests", default=None, help="folder of the per-test data files")
-    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--exclude", required=True, action="append", help="exclusion list, may repeat")
+    parser.add_argument("--scope", default="rtl/", help="folder measured, whose subfolders are the units")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--listed", type=int, default=20, help="uncovered lines shown per unit")
     parser.add_argument("--require-covers", action="store_true")
+    parser.add_argument("--not-run", action="append", default=[],
+                        help="test plan cover point whose test is left out of this run")
     parser.add_argument("--out", default=None)
     args = parser.parse_args()
 
     root = os.path.realpath(args.root)
-    rules = read_exclusions(args.exclude)
-    lines = read_lines(args.info, root, rules)
+    scope = args.scope.rstrip("/") + "/"
+    rules = [rule for path in args.exclude for rule in read_exclusions(path)]
+    lines = read_lines(args.info, root, rules, scope)
     data = read_points(args.data, root)
-    branches = read_branches(data, root, rules)
+    branches = read_branches(data, root, rules, scope)
     points = read_user_points(data)
 
     # Tests that reach each cover point
@@ -193,15 +197,16 @@ def main():
     # Per unit
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     files = sorted(set(lines) | set(branches))
+    depth = scope.count("/")
     for name in files:
-        unit = name.split("/")[1]
+        unit = name.split("/")[depth]
         counts = units[unit]
         counts[0] += sum(1 for hits in lines[name].values() if hits)
         counts[1] += len(lines[name])
         counts[2] += sum(1 for hits in branches[name].values() if hits)
         counts[3] += len(branches[name])
 
-    say("Line and branch coverage of rtl/")
+    say("Line and branch coverage of %s" % scope)
     say()
     say("%-8s %8s %8s %8s   %8s %8s %8s" % ("Unit", "Lines", "Hit", "Line %", "Branches", "Hit", "Branch %"))
     total = [0, 0, 0, 0]
@@ -219,7 +224,7 @@ def main():
     say()
     say("Least covered files, uncovered lines (first %d per unit)" % args.listed)
     for unit in sorted(units):
-        unit_files = [name for name in files if name.split("/")[1] == unit]
+        unit_files = [name for name in files if name.split("/")[depth] == unit]
         unit_files.sort(key=lambda name: (percent(sum(1 for hits in lines[name].values() if hits),
                                                   len(lines[name])), name))
         left = args.listed
@@ -250,19 +255,22 @@ def main():
         for (name, point), hits in sorted(group, key=lambda item: item[0][1]):
             tests = reached.get((name, point), [])
             shown = ", ".join(tests[:3]) + (" and %d more" % (len(tests) - 3) if len(tests) > 3 else "")
-            say("  %-36s %10d  %s" % (point, hits, shown if hits else "MISSED"))
+            missed = "NOT RUN" if point in args.not_run else "MISSED"
+            say("  %-36s %10d  %s" % (point, hits, shown if hits else missed))
 
     failed = []
     if line_total < args.min_line:
         failed.append("line coverage %.1f%% is below %.0f%%" % (line_total, args.min_line))
     if branch_total < args.min_branch:
         failed.append("branch coverage %.1f%% is below %.0f%%" % (branch_total, args.min_branch))
-    if args.require_covers and any(hits == 0 for _, hits in plan):
+    if args.require_covers and any(hits == 0 and key[1] not in args.not_run for key, hits in plan):
         failed.append("a test plan cover point was missed")
     if not total[1]:
         failed.append("no RTL line was measured")
+    not_run = sorted(key[1] for key, hits in plan if hits == 0 and key[1] in args.not_run)
     say()
-    say("coverage: " + ("; ".join(failed) if failed else "passed"))
+    say("coverage: " + ("; ".join(failed) if failed else "passed") +
+        (" (not run: %s)" % ", ".join(not_run) if not_run else ""))
 
     if args.out:
         with open(args.out, "w") as handle:
