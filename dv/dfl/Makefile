@@ -42,6 +42,7 @@ TB_SRCS     := $(DFL_DIR)/tb/tb_main.cpp \
                $(DFL_DIR)/tb/tb_tests_reset.cpp \
                $(DFL_DIR)/tb/tb_tests_perf.cpp \
                $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp) \
+               $(DFL_DIR)/tb/tb_tests_cov.cpp \
                $(wildcard $(DV_DIR)/tests/cases/dfl_streams.cpp)
 
 TB_BIN      := $(BUILD_DIR)/obj/Vade_dfl_top
