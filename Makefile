@@ -277,4 +277,4 @@ pnr-default:
 .PHONY: coverage
 
 coverage:
-	$(MAKE) -C dv/coverage
+	$(MAKE) -C dv/coverage COV_BLOCKS="$(BLOCK_LIST)"

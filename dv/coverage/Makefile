@@ -31,9 +31,19 @@ COV_TOP_SRCS := $(COV_DIR)/ade_cov_dump.sv $(COV_DIR)/ade_cte_cover.sv \
                 $(COV_DIR)/ade_lz4d_cover.sv $(COV_DIR)/ade_cov_bind_top.sv \
                 $(COV_DIR)/ade_cov_dump.cpp
 
-.PHONY: coverage cov-tb cov-run cov-units cov-merge cov-report
+.PHONY: coverage coverage-cte coverage-dfl cov-tb cov-run cov-units cov-merge cov-report
+
+# Both blocks are measured before the target fails
+COV_BLOCKS ?= cte dfl
 
 coverage:
+	@status=0; \
+	for block in $(COV_BLOCKS); do \
+	  $(MAKE) -f $(COV_DIR)/Makefile coverage-$$block || status=1; \
+	done; \
+	exit $$status
+
+coverage-cte:
 	@rm -rf $(DATA_DIR) $(LOG_DIR)
 	@mkdir -p $(DATA_DIR) $(LOG_DIR)
 	$(MAKE) -f $(COV_DIR)/Makefile cov-tb model
@@ -114,3 +124,79 @@ cov-report:
 	  --data $(MERGED) --tests $(DATA_DIR) --exclude $(COV_DIR)/exclusions.txt \
 	  --min-line $(MIN_LINE) --min-branch $(MIN_BRANCH) --out $(BUILD_DIR)/report.txt \
 	  $(if $(filter 1,$(REQUIRE_COVERS)),--require-covers)
+
+# ============================================================================
+# DEFLATE engine
+# ============================================================================
+
+# Each build runs its own test group, and the unit benches run on the default
+# build. The builds and benches are compiled and run side by side when JOBS
+# allows, each with JOBS jobs of its own.
+DFL_BUILDS       ?= default min
+DFL_UNIT_BENCHES ?= tree dec
+DFL_PARALLEL     ?= $(if $(filter 1 2 3,$(JOBS)),1,4)
+
+# The compress job of 2^24 - 1 bytes is the only test that reaches
+# df05_output_past_24_bits, and it takes about ten minutes under coverage, so
+# it runs with the long group only when DFL_LONG is 1.
+DFL_LONG          ?= 0
+comma             := ,
+DFL_GROUP_default := short$(if $(filter 1,$(DFL_LONG)),$(comma)long)
+DFL_GROUP_min     := param
+DFL_TIMEOUT       := $(if $(filter 1,$(DFL_LONG)),5400,900)
+DFL_NOT_RUN       := $(if $(filter 1,$(DFL_LONG)),,--not-run df05_output_past_24_bits)
+
+DFL_BUILD_DIR := $(BUILD_DIR)/dfl
+DFL_DATA_DIR  := $(DFL_BUILD_DIR)/data
+DFL_EXCLUDE   := --exclude $(COV_DIR)/exclusions.txt --exclude $(COV_DIR)/dfl/exclusions.txt
+
+DFL_MAKE = $(MAKE) -f $(COV_DIR)/dfl/Makefile COV_VERILATOR="$(COV_VERILATOR)" COV_FLAGS="$(COV_FLAGS)"
+
+.PHONY: $(DFL_BUILDS:%=cov-dfl-%) $(DFL_UNIT_BENCHES:%=cov-dfl-unit-%) cov-dfl-merge cov-dfl-report
+
+coverage-dfl:
+	@rm -rf $(DFL_DATA_DIR)
+	@mkdir -p $(DFL_DATA_DIR)
+	$(MAKE) -f $(COV_DIR)/Makefile -j $(DFL_PARALLEL) \
+	  $(DFL_BUILDS:%=cov-dfl-%) $(DFL_UNIT_BENCHES:%=cov-dfl-unit-%)
+	$(MAKE) -f $(COV_DIR)/Makefile cov-dfl-merge
+	$(MAKE) -f $(COV_DIR)/Makefile cov-dfl-report
+
+$(DFL_BUILDS:%=cov-dfl-%): cov-dfl-%:
+	$(DFL_MAKE) BUILD=$* BUILD_DIR=$(DFL_BUILD_DIR)/$* DATA_DIR=$(DFL_DATA_DIR)/$* \
+	  GROUP=$(DFL_GROUP_$*) TIMEOUT=$(DFL_TIMEOUT) cov-top
+
+$(DFL_UNIT_BENCHES:%=cov-dfl-unit-%): cov-dfl-unit-%:
+	$(DFL_MAKE) BUILD_DIR=$(DFL_BUILD_DIR)/unit/$* DATA_DIR=$(DFL_DATA_DIR)/default cov-unit-$*
+
+# One merge per build, and one of both, which the target judges
+cov-dfl-merge:
+	@for build in $(DFL_BUILDS); do \
+	  verilator_coverage --write $(DFL_BUILD_DIR)/merged_$$build.dat \
+	    $$(find $(DFL_DATA_DIR)/$$build -name '*.dat' | sort) && \
+	  verilator_coverage --write-info $(DFL_BUILD_DIR)/merged_$$build.info \
+	    $(DFL_BUILD_DIR)/merged_$$build.dat || exit 1; \
+	done
+	verilator_coverage --write $(DFL_BUILD_DIR)/merged.dat $(DFL_BUILDS:%=$(DFL_BUILD_DIR)/merged_%.dat)
+	verilator_coverage --write-info $(DFL_BUILD_DIR)/merged.info $(DFL_BUILD_DIR)/merged.dat
+	rm -rf $(DFL_BUILD_DIR)/annotated
+	verilator_coverage --annotate $(DFL_BUILD_DIR)/annotated $(DFL_BUILD_DIR)/merged.dat > /dev/null
+
+cov-dfl-report:
+	@status=0; \
+	for build in $(DFL_BUILDS); do \
+	  echo "DEFLATE engine, $$build build"; \
+	  python3 $(COV_DIR)/report.py --root $(REPO_DIR) --scope rtl/dfl \
+	    --info $(DFL_BUILD_DIR)/merged_$$build.info --data $(DFL_BUILD_DIR)/merged_$$build.dat \
+	    --tests $(DFL_DATA_DIR)/$$build $(DFL_EXCLUDE) --min-line $(MIN_LINE) --min-branch $(MIN_BRANCH) \
+	    --out $(DFL_BUILD_DIR)/report_$$build.txt > /dev/null || status=1; \
+	  sed -n "1,/^total/p;\$$p" $(DFL_BUILD_DIR)/report_$$build.txt || status=1; \
+	  echo; \
+	done; \
+	echo "DEFLATE engine, both builds"; \
+	python3 $(COV_DIR)/report.py --root $(REPO_DIR) --scope rtl/dfl \
+	  --info $(DFL_BUILD_DIR)/merged.info --data $(DFL_BUILD_DIR)/merged.dat \
+	  --tests $(DFL_DATA_DIR) $(DFL_EXCLUDE) --min-line $(MIN_LINE) --min-branch $(MIN_BRANCH) \
+	  --out $(DFL_BUILD_DIR)/report.txt $(if $(filter 1,$(REQUIRE_COVERS)),--require-covers) \
+	  $(DFL_NOT_RUN) || status=1; \
+	exit $$status
