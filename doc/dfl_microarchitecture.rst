@@ -174,8 +174,8 @@ and the two results, and is pushed into the completion queue in that cycle.
 A completion therefore reaches the queue one cycle after the later of its
 two reports.
 
-The completion queue holds CPL_DEPTH records in flops and has two push
-ports. When both directions complete in one cycle, the compress record takes
+The completion queue (the shared ``ade_cplq``) holds CPL_DEPTH records in
+flops and has two push ports. When both directions complete in one cycle, the compress record takes
 the first free entry. CPL0 to CPL3 show the head, and a CPL3 read of a valid
 head pops it. A push and a pop in one cycle leave CPL_COUNT unchanged.
 
@@ -188,8 +188,9 @@ directions can add to one counter in the same cycle.
 3.3 Registers
 -------------
 
-The register file (``ade_dfl_ctl_regs``) follows the record engine's. The
-write address and write data are each held in a register until the write is
+The register file (``ade_dfl_ctl_regs``) holds the register map and decode,
+and its channels are the AXI4-Lite port (``ade_axil_port``) that the record
+engine uses too. The write address and write data are each held in a register until the write is
 done, which closes their channel and gives at most one transfer every two
 cycles. The write is performed in the cycle after both registers are full,
 provided the response register is free. The read address passes a bypass

@@ -35,8 +35,7 @@ ade_ctl     ade_ctl_jobq        8-entry job queue with kill and load marks
                                 sequence number and granule floor
 \           ade_ctl_key         held key load, outstanding-job count per
                                 context, load phases
-\           ade_ctl_cplq        16-entry completion queue with two push ports
-\           ade_ctl_regs        AXI4-Lite register file, zeroize command,
+\           ade_ctl_regs        register decode, zeroize command,
                                 interrupt, error counters
 ade_lz4c    ade_lz4c_seal_in    seal input, framing check, record table, end
                                 pulse timing
@@ -77,7 +76,15 @@ The common library (rtl/common) holds the RAM wrappers ade_ram_1r1w and
 ade_ram_1rw, the FIFO ade_fifo, the skid buffer ade_skid, the reset
 synchronizer ade_rst_sync, the slot sweep and zeroize clear sequencer
 ade_slot_clear shared by the AES core and the GHASH unit, the macro
-simulation models and the checker bound into ade_fifo and ade_skid.
+simulation models and the checker bound into ade_fifo and ade_skid. It also
+holds two parts that the control units of both blocks use. The AXI4-Lite
+port ade_axil_port holds the channel handshakes, the write address and data
+registers and the read data register, and gives the unit one write and one
+read strobe with their word addresses. The unit keeps its own register map
+and decode. The completion queue ade_cplq has one push port for each
+direction and a parameter for the entry width. ade_ctl stores the full job
+context of 8 bits above each completion in its 16 entries. Each of the two
+carries a checker of its own (ade_axil_port_chk and ade_cplq_chk).
 
 3 Slot Schedule
 ===============
@@ -396,48 +403,54 @@ sweep, because the register file is not ready either.
 Each unit has one checker module of concurrent assertions, bound into the
 unit at the end of its file. The checkers are listed in the following table.
 
-================  ===========================================================
-Checker           Asserts
-================  ===========================================================
-ade_common_chk    FIFO and skid data held while stalled, count and pointers in
-                  range, no push when full, no pop when empty, count step
-ade_latch_chk     no RAM output latch holds a word of a zeroized entry
-                  ZEROIZE_CYCLES after the broadcast (instanced in the AES
-                  and GHASH checkers)
-ade_ctl_chk       job conservation and order per direction, ZEROIZED for
-                  killed jobs, marked jobs never dispatched, no dispatch in
-                  LOADING, completion reservations, no lost completion,
-                  readies low until the sweep ends, stable handshakes, OKAY
-                  responses, slot toggle
-ade_lz4c_chk      stable handshakes, first beat only admitted and in a seal
-                  slot, queue overflow, end pulse exactly LZ4C_DRAIN after
-                  the last beat, history buffer ownership, read port use,
-                  every offered beat taken once a packet has started
-ade_pack_chk      seal_out beat rules, output FIFO room, requests in seal
-                  slots, tag in the length block slot, no overlapping phases,
-                  hash power sequence, staging read only after write,
-                  sequences always taken, one history free and one
-                  completion per record in order, no IV of a zeroized
-                  context after the bound
-ade_aes_chk       request slots, response exactly AES_LAT after the request
-                  with unchanged sideband and ``din``, zero data on kill,
-                  zeroize clears cache, key size and setup within the bound,
-                  round-key and round registers zero in empty slots, cache
-                  output latches flushed
-ade_ghash_chk     arrival slots, tags exactly TAG_LAT after the last block,
-                  zero tag on kill, lane sets used in turn, one setup at a
-                  time, zeroize clears powers and suppresses setup done,
-                  operand registers zero in empty slots, power cache output
-                  latches flushed
-ade_obuf_chk      stable handshakes, input ready only with a job, buffer
-                  ownership, open-slot requests, fixed AES and tag latency,
-                  no keystream block after a zeroize, fixed verdict latency,
-                  pass only with a valid tag, sweep before reuse
-ade_lz4d_chk      open_out beat rules, output within L and exactly L on
-                  success, progress bound, one record at a time, completion
-                  on the last beat with its fields, one free per record,
-                  payload reads inside the stored payload
-================  ===========================================================
+==================  ===========================================================
+Checker             Asserts
+==================  ===========================================================
+ade_common_chk      FIFO and skid data held while stalled, count and pointers in
+                    range, no push when full, no pop when empty, count step
+ade_axil_port_chk   channels closed while the ports are disabled, at most one
+                    address and one data transfer every two cycles, stable
+                    responses, OKAY responses, read data from the cycle of
+                    the read
+ade_cplq_chk        no push past a full queue, no pop when empty, count step,
+                    pointers in range and apart by the count
+ade_latch_chk       no RAM output latch holds a word of a zeroized entry
+                    ZEROIZE_CYCLES after the broadcast (instanced in the AES
+                    and GHASH checkers)
+ade_ctl_chk         job conservation and order per direction, ZEROIZED for
+                    killed jobs, marked jobs never dispatched, no dispatch in
+                    LOADING, completion reservations, no lost completion,
+                    readies low until the sweep ends, stable handshakes, OKAY
+                    responses, slot toggle
+ade_lz4c_chk        stable handshakes, first beat only admitted and in a seal
+                    slot, queue overflow, end pulse exactly LZ4C_DRAIN after
+                    the last beat, history buffer ownership, read port use,
+                    every offered beat taken once a packet has started
+ade_pack_chk        seal_out beat rules, output FIFO room, requests in seal
+                    slots, tag in the length block slot, no overlapping phases,
+                    hash power sequence, staging read only after write,
+                    sequences always taken, one history free and one
+                    completion per record in order, no IV of a zeroized
+                    context after the bound
+ade_aes_chk         request slots, response exactly AES_LAT after the request
+                    with unchanged sideband and ``din``, zero data on kill,
+                    zeroize clears cache, key size and setup within the bound,
+                    round-key and round registers zero in empty slots, cache
+                    output latches flushed
+ade_ghash_chk       arrival slots, tags exactly TAG_LAT after the last block,
+                    zero tag on kill, lane sets used in turn, one setup at a
+                    time, zeroize clears powers and suppresses setup done,
+                    operand registers zero in empty slots, power cache output
+                    latches flushed
+ade_obuf_chk        stable handshakes, input ready only with a job, buffer
+                    ownership, open-slot requests, fixed AES and tag latency,
+                    no keystream block after a zeroize, fixed verdict latency,
+                    pass only with a valid tag, sweep before reuse
+ade_lz4d_chk        open_out beat rules, output within L and exactly L on
+                    success, progress bound, one record at a time, completion
+                    on the last beat with its fields, one free per record,
+                    payload reads inside the stored payload
+==================  ===========================================================
 
 11 Borrowed Ideas
 =================

@@ -264,6 +264,7 @@ module ade_ctl_fv
   cpl_t                 cpl_watched_q;
   logic                 cpl_watched_out;
   logic [CPL_PTR_W-1:0] cpl_index;
+  cpl_t                 cpl_entry;
 
   assign cpl_watch_take  = !cpl_watching_q && watch_cpl_start &&
                            (watch_cpl_open ? lz4d_ctl_cpl_valid : pack_ctl_cpl_valid);
@@ -272,6 +273,9 @@ module ade_ctl_fv
                            RUN_W'(watch_cpl_open && pack_ctl_cpl_valid);
   assign cpl_watched_out = cpl_watching_q && cpl_pop && (cpl_ahead_q == '0);
   assign cpl_index = u_ctl.u_cpl_queue.rd_ptr_q + CPL_PTR_W'(cpl_ahead_q);
+
+  // Each entry holds the job context above the completion
+  assign cpl_entry = cpl_t'($bits(cpl_t)'(u_ctl.u_cpl_queue.entries[cpl_index]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +299,7 @@ module ade_ctl_fv
               CPL_PTR_W'(u_ctl.u_cpl_queue.rd_ptr_q + CPL_PTR_W'(cpl_count)));
       if (cpl_watching_q) begin
         assert (cpl_ahead_q < cpl_count);
-        assert (u_ctl.u_cpl_queue.entries[cpl_index] == cpl_watched_q);
+        assert (cpl_entry == cpl_watched_q);
       end
       if (cpl_watched_out) assert (u_ctl.cpl_head == cpl_watched_q);
     end

@@ -5,6 +5,8 @@
 ade_pkg.sv
 ade_rst_sync.sv
 ade_skid.sv
+ade_axil_port.sv
+ade_cplq.sv
 ade_ram_1r1w.sv
 ade_ram_1rw.sv
 ade_fifo.sv

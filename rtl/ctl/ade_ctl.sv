@@ -498,19 +498,27 @@ module ade_ctl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  ade_ctl_cplq u_cpl_queue (
+  // The seal completion takes the first free slot when both arrive together
+  localparam int CPL_ENTRY_W = JOB_CTX_W + $bits(cpl_t);
+
+  logic [            1:0][CPL_ENTRY_W-1:0] cpl_push_data;
+  logic [CPL_ENTRY_W-1:0]                  cpl_head_entry;
+
+  assign cpl_push_data = {{open_cpl_ctx, lz4d_ctl_cpl}, {seal_cpl_ctx, pack_ctl_cpl}};
+  assign {cpl_head_ctx, cpl_head} = cpl_head_entry;
+
+  ade_cplq #(
+      .WIDTH (CPL_ENTRY_W),
+      .DEPTH (CPL_DEPTH),
+      .PUSHES(2)
+  ) u_cpl_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .seal_valid(pack_ctl_cpl_valid),
-      .seal_cpl  (pack_ctl_cpl),
-      .seal_ctx  (seal_cpl_ctx),
-      .open_valid(lz4d_ctl_cpl_valid),
-      .open_cpl  (lz4d_ctl_cpl),
-      .open_ctx  (open_cpl_ctx),
+      .push_valid({lz4d_ctl_cpl_valid, pack_ctl_cpl_valid}),
+      .push_data (cpl_push_data),
       .pop       (cpl_pop),
       .head_valid(cpl_head_valid),
-      .head      (cpl_head),
-      .head_ctx  (cpl_head_ctx),
+      .head      (cpl_head_entry),
       .count     (cpl_count)
   );
 

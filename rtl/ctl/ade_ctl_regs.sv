@@ -17,10 +17,7 @@ module ade_ctl_regs
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    // Writes are full words, so the strobes are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [            3:0] s_axil_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
     output logic [            1:0] s_axil_bresp,
@@ -119,58 +116,50 @@ module ade_ctl_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Write channel
+  // Port
   // ==========================================================================
 
-  // Address and data are held in registers and the write is performed in the
-  // cycle after both are present, so no port input reaches the broadcast or
-  // the dispatch outputs combinationally.
-  logic                   aw_valid_q;
-  logic [     WORD_W-1:0] aw_word_q;
-  logic                   w_valid_q;
+  logic                   write_exec;
+  logic [     WORD_W-1:0] write_word;
   // Bits outside the defined fields are dropped by the decode
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXIL_DATA_W-1:0] w_data_q;
+  logic [AXIL_DATA_W-1:0] write_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   b_valid_q;
-  logic                   write_exec;
+  logic                   read_exec;
+  logic [     WORD_W-1:0] read_word;
+  logic [AXIL_DATA_W-1:0] read_data;
 
-  assign s_axil_awready = ports_enable && !aw_valid_q;
-  assign s_axil_wready  = ports_enable && !w_valid_q;
-  assign write_exec     = aw_valid_q && w_valid_q && (!b_valid_q || s_axil_bready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_word_q  <= '0;
-      w_valid_q  <= 1'b0;
-      w_data_q   <= '0;
-      b_valid_q  <= 1'b0;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_valid_q <= 1'b1;
-        aw_word_q  <= word_of(s_axil_awaddr);
-      end else if (write_exec) begin
-        aw_valid_q <= 1'b0;
-      end
-
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_valid_q <= 1'b1;
-        w_data_q  <= s_axil_wdata;
-      end else if (write_exec) begin
-        w_valid_q <= 1'b0;
-      end
-
-      if (write_exec) begin
-        b_valid_q <= 1'b1;
-      end else if (s_axil_bready) begin
-        b_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign s_axil_bvalid = b_valid_q;
-  assign s_axil_bresp  = 2'b00;
+  ade_axil_port #(
+      .ADDR_W(AXIL_ADDR_W),
+      .DATA_W(AXIL_DATA_W)
+  ) u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ports_enable  (ports_enable),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .write_valid   (write_exec),
+      .write_word    (write_word),
+      .write_data    (write_data),
+      .read_valid    (read_exec),
+      .read_word     (read_word),
+      .read_data     (read_data)
+  );
 
   // ==========================================================================
   // Write decode
@@ -182,11 +171,11 @@ module ade_ctl_regs
   logic write_ctx_gran;
   logic write_zeroize;
 
-  assign write_ctrl       = write_exec && (aw_word_q == word_of(ADDR_CTRL));
-  assign write_irq_status = write_exec && (aw_word_q == word_of(ADDR_IRQ_STATUS));
-  assign write_ctx_sel    = write_exec && (aw_word_q == word_of(ADDR_CTX_SEL));
-  assign write_ctx_gran   = write_exec && (aw_word_q == word_of(ADDR_CTX_GRAN));
-  assign write_zeroize    = write_exec && (aw_word_q == word_of(ADDR_ZEROIZE));
+  assign write_ctrl       = write_exec && (write_word == word_of(ADDR_CTRL));
+  assign write_irq_status = write_exec && (write_word == word_of(ADDR_IRQ_STATUS));
+  assign write_ctx_sel    = write_exec && (write_word == word_of(ADDR_CTX_SEL));
+  assign write_ctx_gran   = write_exec && (write_word == word_of(ADDR_CTX_GRAN));
+  assign write_zeroize    = write_exec && (write_word == word_of(ADDR_ZEROIZE));
 
   // ==========================================================================
   // Control registers
@@ -206,11 +195,11 @@ module ade_ctl_regs
       ctx_sel_q     <= '0;
     end else begin
       if (write_ctrl) begin
-        seal_enable_q <= w_data_q[0];
-        open_enable_q <= w_data_q[1];
-        irq_enable_q  <= w_data_q[11:8];
+        seal_enable_q <= write_data[0];
+        open_enable_q <= write_data[1];
+        irq_enable_q  <= write_data[11:8];
       end
-      if (write_ctx_sel) ctx_sel_q <= w_data_q[7:0];
+      if (write_ctx_sel) ctx_sel_q <= write_data[7:0];
     end
   end
 
@@ -220,7 +209,7 @@ module ade_ctl_regs
   assign window_ctx    = ctx_sel_q[CTX_W-1:0];
 
   assign gran_write_valid = write_ctx_gran && ctx_sel_valid;
-  assign gran_write_value = gran_e'(w_data_q[1:0]);
+  assign gran_write_value = gran_e'(write_data[1:0]);
 
   // ==========================================================================
   // Zeroize
@@ -232,8 +221,8 @@ module ade_ctl_regs
   logic [ZEROIZE_STAGES-1:0] zeroize_stage_q;
   logic                      zeroize_done;
 
-  assign zeroize_valid = write_zeroize && w_data_q[31] && ({1'b0, w_data_q[7:0]} < CTX_LIMIT);
-  assign zeroize_ctx   = w_data_q[CTX_W-1:0];
+  assign zeroize_valid = write_zeroize && write_data[31] && ({1'b0, write_data[7:0]} < CTX_LIMIT);
+  assign zeroize_ctx   = write_data[CTX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,7 +252,7 @@ module ade_ctl_regs
   assign irq_set[IRQ_ZEROIZE_DONE] = zeroize_done;
   assign irq_set[IRQ_SETUP_DONE] = setup_done;
 
-  assign irq_clear = write_irq_status ? w_data_q[3:0] : 4'd0;
+  assign irq_clear = write_irq_status ? write_data[3:0] : 4'd0;
 
   // A new event wins over a clear in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,58 +291,8 @@ module ade_ctl_regs
     assign err_count[code] = count_q;
   end
 
-  // ==========================================================================
-  // Read channel
-  // ==========================================================================
-
-  logic                   ar_in_ready;
-  logic                   ar_valid;
-  logic [     WORD_W-1:0] ar_word;
-  logic                   r_valid_q;
-  logic [AXIL_DATA_W-1:0] r_data_q;
-  logic [AXIL_DATA_W-1:0] read_data;
-  logic                   r_free;
-  logic                   read_exec;
-
-  // The read address passes a bypass skid buffer, so a read is served in the
-  // cycle its address is taken while arready still comes from a flop.
-  ade_skid #(
-      .WIDTH(WORD_W)
-  ) u_ar_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_axil_arvalid && ports_enable),
-      .in_ready (ar_in_ready),
-      .in_data  (word_of(s_axil_araddr)),
-      .out_valid(ar_valid),
-      .out_ready(r_free),
-      .out_data (ar_word)
-  );
-
-  assign s_axil_arready = ports_enable && ar_in_ready;
-  assign r_free         = !r_valid_q || s_axil_rready;
-  assign read_exec      = ar_valid && r_free;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_data_q  <= '0;
-    end else begin
-      if (read_exec) begin
-        r_valid_q <= 1'b1;
-        r_data_q  <= read_data;
-      end else if (s_axil_rready) begin
-        r_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign s_axil_rvalid = r_valid_q;
-  assign s_axil_rdata = r_data_q;
-  assign s_axil_rresp = 2'b00;
-
   // Reading CPL1 pops the head entry
-  assign cpl_pop = read_exec && (ar_word == word_of(ADDR_CPL1)) && cpl_head_valid;
+  assign cpl_pop = read_exec && (read_word == word_of(ADDR_CPL1)) && cpl_head_valid;
 
   // ==========================================================================
   // Read mux
@@ -398,7 +337,7 @@ module ade_ctl_regs
 
   always_comb begin
     read_data = '0;
-    case (ar_word)
+    case (read_word)
       word_of(ADDR_ID): read_data = ID_VALUE;
       word_of(ADDR_VERSION): read_data = VERSION_VALUE;
       word_of(ADDR_PARAM0): read_data = PARAM0_VALUE;
@@ -415,7 +354,7 @@ module ade_ctl_regs
       word_of(ADDR_CTX_SEQ_HI): read_data = ctx_sel_valid ? window_seq[63:32] : '0;
       default: begin
         for (int code = 1; code <= ERR_CODES; code++) begin
-          if (ar_word == word_of(ADDR_ERR_COUNT) + WORD_W'(code)) read_data = err_count[code];
+          if (read_word == word_of(ADDR_ERR_COUNT) + WORD_W'(code)) read_data = err_count[code];
         end
       end
     endcase

@@ -1,5 +1,4 @@
 ade_ctl_jobq.sv
-ade_ctl_cplq.sv
 ade_ctl_ctx.sv
 ade_ctl_key.sv
 ade_ctl_regs.sv

@@ -383,13 +383,16 @@ module ade_dfl_ctl
   cpl_t                   cpl_head;
   logic [CPL_COUNT_W-1:0] cpl_count;
 
-  ade_dfl_ctl_cplq u_cplq (
+  // The compress completion takes the first free entry when both arrive
+  ade_cplq #(
+      .WIDTH ($bits(cpl_t)),
+      .DEPTH (CPL_DEPTH),
+      .PUSHES(2)
+  ) u_cplq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cmp_valid (cmp_pair),
-      .cmp_cpl   (cmp_cpl),
-      .dec_valid (dec_pair),
-      .dec_cpl   (dec_cpl),
+      .push_valid({dec_pair, cmp_pair}),
+      .push_data ({dec_cpl, cmp_cpl}),
       .pop       (cpl_pop),
       .head_valid(cpl_head_valid),
       .head      (cpl_head),

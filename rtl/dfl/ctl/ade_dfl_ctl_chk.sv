@@ -15,25 +15,16 @@ module ade_dfl_ctl_chk
     input logic rst_n,
 
     // Ports
-    input logic                   s_axil_awvalid,
-    input logic                   s_axil_awready,
-    input logic                   s_axil_wvalid,
-    input logic                   s_axil_wready,
-    input logic                   s_axil_bvalid,
-    input logic                   s_axil_bready,
-    input logic [            1:0] s_axil_bresp,
-    input logic                   s_axil_arready,
-    input logic                   s_axil_rvalid,
-    input logic                   s_axil_rready,
-    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp,
-    input logic                   job_ready,
-    input logic                   ctl_match_job_valid,
-    input logic                   ctl_dec_job_valid,
-    input logic                   match_ctl_done,
-    input logic                   enc_ctl_done,
-    input logic                   dec_ctl_done,
-    input logic                   copy_ctl_done,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic job_ready,
+    input logic ctl_match_job_valid,
+    input logic ctl_dec_job_valid,
+    input logic match_ctl_done,
+    input logic enc_ctl_done,
+    input logic dec_ctl_done,
+    input logic copy_ctl_done,
 
     // Internal
     input logic                      ports_enable_q,
@@ -105,32 +96,6 @@ module ade_dfl_ctl_chk
   a_pair_started :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cmp_pair |-> (cmp_flight_count != '0)) and (dec_pair |-> (dec_flight_count != '0)));
-
-  // ==========================================================================
-  // AXI4-Lite
-  // ==========================================================================
-
-  a_aw_every_other :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_awvalid && s_axil_awready |=> !s_axil_awready);
-
-  a_w_every_other :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_wvalid && s_axil_wready |=> !s_axil_wready);
-
-  a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
-
-  a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      s_axil_rdata
-  ));
-
-  a_resp_okay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (s_axil_bresp == 2'b00) && (s_axil_rresp == 2'b00));
 
 endmodule
 

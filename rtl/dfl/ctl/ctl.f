@@ -2,6 +2,5 @@
 // ctl.f : DEFLATE ctl unit
 // ============================================================================
 
-ade_dfl_ctl_cplq.sv
 ade_dfl_ctl_regs.sv
 ade_dfl_ctl.sv
