@@ -49,3 +49,12 @@ pnr_cmd = $(TOOLS_DIR)/pnr.sh $(1) $(2) $(3) $(4) > $(4)/$(1).log 2>&1
 # Synthesis of the top, one top-level test on its netlist and a reset from X.
 # $(call pnr_gate_cmd,top,build list,design list,output folder)
 pnr_gate_cmd = $(TOOLS_DIR)/pnr_gate.sh $(1) $(2) $(3) $(4) > $(4)/gate.log 2>&1
+
+# ----------------------------------------------------------------------------
+# Equivalence across revisions
+# ----------------------------------------------------------------------------
+
+# Synthesis of a unit from the RTL of a git revision, checked against the RTL
+# of the work tree. Prints the result and fails unless the check passes.
+# $(call equiv_rtl_cmd,unit,revision,build list,design list,output folder)
+equiv_rtl_cmd = $(TOOLS_DIR)/equiv_rtl.sh $(1) $(2) $(3) $(4) $(5)
