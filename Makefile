@@ -47,6 +47,7 @@ help:
 	@echo "make test                 unit and top-level tests (dv/)"
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
+	@echo "make equiv-rtl UNIT=name REF=rev   UNIT from the RTL of REF against the work tree"
 	@echo "BLOCK=cte or BLOCK=dfl    limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
@@ -269,6 +270,27 @@ pnr-default:
 	    { printf '%-10s no result\n' $$unit; status=1; }; \
 	done; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Equivalence across revisions
+# ----------------------------------------------------------------------------
+
+# UNIT is synthesized from the RTL of git revision REF and checked against the
+# RTL of the work tree, at EQUIV_BUILD (min or default). The target fails
+# unless the equivalence check proves the two equal.
+EQUIV_DIR   ?= $(BUILD_DIR)/equiv
+EQUIV_BUILD ?= min
+
+.PHONY: equiv-rtl
+
+equiv-rtl:
+	@test -n "$(UNIT)" && test -n "$(REF)" || \
+	  { echo "equiv-rtl: give UNIT=name and REF=revision"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)/$(EQUIV_BUILD)
+	@case $(UNIT) in ade_dfl_*) block=dfl;; *) block=cte;; esac; \
+	  if [ $$block = dfl ]; then build_f=$(call dfl_BUILD_F,$(EQUIV_BUILD)); design_f=$(dfl_DESIGN_F); \
+	  else build_f=$(call cte_BUILD_F,$(EQUIV_BUILD)); design_f=$(cte_DESIGN_F); fi; \
+	  $(call equiv_rtl_cmd,$(UNIT),$(REF),$$build_f,$$design_f,$(EQUIV_DIR)/$(EQUIV_BUILD))
 
 # ----------------------------------------------------------------------------
 # Coverage
