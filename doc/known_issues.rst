@@ -175,10 +175,11 @@ so far are listed in the following table.
    * - Point
      - Reason
    * - Coverage, proofs and layout not run
-     - The DEFLATE engine is not yet part of ``make coverage``, ``make
-       formal`` or ``make pnr``. Line and branch coverage, the proofs of the
-       plan (output limit and history reads of the copy engine, job
-       conservation in the control unit) and the layout were not run for it.
+     - The DEFLATE engine is not yet part of ``make coverage`` or ``make
+       pnr``. Line and branch coverage, the proofs of the copy engine that
+       the plan names (output limit and history reads) and the layout were
+       not run for it. Its only proof in ``make formal`` is the job
+       conservation of the control unit.
    * - Longest compress job outside CI
      - ``dfl_df05_max_job`` (DF-05) compresses 2^24 - 1 random bytes in
        about 2.6 million cycles, about 13 minutes in the simulator, so it is
