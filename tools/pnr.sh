@@ -130,7 +130,7 @@ awk -v unit="$unit" -v corners="WC BC" '
       }
     }
     if (!("hold_buffers" in value)) fail = 1
-    printf "%-10s %7d %9.0f %7d %8d %4d %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n", unit,
+    printf "%-13s %7d %9.0f %7d %8d %4d %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n", unit,
       value["cells"], value["cell_area_um2"], value["routed_nets"],
       value["unrouted_nets"], value["drc_violations"],
       figure["setup_wns_WC"], figure["hold_wns_WC"],

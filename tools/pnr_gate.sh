@@ -3,8 +3,9 @@
 # pnr_gate.sh : top netlist test and reset from unknown state
 # ============================================================================
 
-# Usage: pnr_gate.sh TOP BUILD_LIST DESIGN_LIST OUT_DIR
-# PNR_THREADS sets the threads of each tool (4 by default).
+# Usage: pnr_gate.sh TOP BUILD_LIST DESIGN_LIST OUT_DIR TEST SEED DV_DIR RESET_TB PACKAGE
+# DV_DIR holds the Makefile of the top testbench, and the reset testbench
+# imports PACKAGE. PNR_THREADS sets the threads of each tool (4 by default).
 
 set -u
 
@@ -18,9 +19,13 @@ tools_dir=$(dirname "$(realpath "$0")")
 repo=$(dirname "$tools_dir")
 threads=${PNR_THREADS:-4}
 build=$(basename "$build_list" .f)
-build=${build#build_}
-test_name=seal_smoke
-test_seed=12
+build=${build##*_}
+test_name=$5
+test_seed=$6
+dv_dir=$(realpath "$7")
+reset_tb=$(realpath "$8")
+reset_top=$(basename "$reset_tb" .sv)
+package=$(realpath "$9")
 
 source "$tools_dir/pnr_libs.sh"
 
@@ -45,8 +50,8 @@ gatesyn --top "$top" "${synth_flags[@]}" --sdc "$repo/syn/ade_cte.sdc" --threads
 
 # Every register and macro word starts as x, and the cells run without delays.
 echo "gate: reset from x"
-poppy sim --top ade_gate_reset_tb -nospecify --timescale 1ns/1ps --threads "$threads" \
-  -f "$build_list" "$repo/rtl/common/ade_pkg.sv" "$repo/dv/gate/ade_gate_reset_tb.sv" \
+poppy sim --top "$reset_top" -nospecify --timescale 1ns/1ps --threads "$threads" \
+  -f "$build_list" "$package" "$reset_tb" \
   "$out/$top.v" "${cell_models[@]}" "${macro_models[@]}" > "$out/reset.log" 2>&1
 reset_status=$?
 grep '^reset:' "$out/reset.log" | tail -n 1
@@ -58,7 +63,7 @@ grep '^reset:' "$out/reset.log" | tail -n 1
 # The testbench is built as for the RTL, with the netlist and cell models in
 # place of the design and its checkers.
 echo "gate: $test_name on the netlist"
-make -f "$repo/dv/Makefile" tb BUILD="$build" BUILD_DIR="$out/dv" JOBS="$threads" \
+make -f "$dv_dir/Makefile" tb BUILD="$build" BUILD_DIR="$out/dv" JOBS="$threads" \
   SIM_VERILATE="poppy verilate" \
   RTL_FILES="--timescale 1ns/1ps $out/$top.v ${cell_models[*]} ${macro_models[*]}" \
   > "$out/tb_build.log" 2>&1 ||

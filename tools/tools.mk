@@ -47,5 +47,7 @@ sim_cmd = $(SIM) --top $(1) --seed $(2) $(3)
 pnr_cmd = $(TOOLS_DIR)/pnr.sh $(1) $(2) $(3) $(4) > $(4)/$(1).log 2>&1
 
 # Synthesis of the top, one top-level test on its netlist and a reset from X.
-# $(call pnr_gate_cmd,top,build list,design list,output folder)
-pnr_gate_cmd = $(TOOLS_DIR)/pnr_gate.sh $(1) $(2) $(3) $(4) > $(4)/gate.log 2>&1
+# The test arguments are the test, its seed, the testbench folder, the reset
+# testbench and its package.
+# $(call pnr_gate_cmd,top,build list,design list,output folder,test arguments)
+pnr_gate_cmd = $(TOOLS_DIR)/pnr_gate.sh $(1) $(2) $(3) $(4) $(5) > $(4)/gate.log 2>&1
