@@ -24,10 +24,6 @@ dfl_WAIVE    := rtl/dfl/lint_waivers.vlt
 dfl_UNITS    := ade_dfl_ctl ade_dfl_match ade_dfl_blk ade_dfl_tree ade_dfl_enc ade_dfl_dec \
                 ade_dfl_copy
 
-# The layout targets cover the record engine
-TOP        := $(cte_TOP)
-UNITS      := $(cte_UNITS)
-DESIGN_F   := $(cte_DESIGN_F)
 SLANG_OPTS := rtl/lint_slang.f
 
 include tools/tools.mk
@@ -216,57 +212,110 @@ formal:
 # ----------------------------------------------------------------------------
 
 # Each unit is synthesized and laid out alone from the min build, PNR_JOBS at
-# a time, then the top netlist runs one test and a reset from X. The target
-# fails if any run fails, or any slack of either corner (setup, hold, reset
-# recovery and removal) is negative or missing.
+# a time, then the top netlist runs one test and a reset from X, for every
+# block of BLOCK. The target fails if any run fails, or any slack of either
+# corner (setup, hold, reset recovery and removal) is negative or missing.
+# UNIT lays out one unit of either block and skips the top netlist checks.
 PNR_DIR   ?= $(BUILD_DIR)/pnr
 PNR_BUILD ?= min
 PNR_JOBS  ?= 3
-PNR_UNITS := $(if $(UNIT),$(UNIT),$(UNITS))
+
+# Layout settings of each block
+cte_PNR_DIR            = $(PNR_DIR)
+cte_PNR_DEFAULT_DIR    = $(PNR_DEFAULT_DIR)
+cte_PNR_DEFAULT_UNITS := ade_obuf ade_lz4c
+cte_GATE_TEST         := seal_smoke
+cte_GATE_SEED         := 12
+cte_GATE_DV           := dv
+cte_GATE_RESET_TB     := dv/gate/ade_gate_reset_tb.sv
+cte_GATE_PACKAGE      := rtl/common/ade_pkg.sv
+
+dfl_PNR_DIR            = $(PNR_DIR)/dfl
+dfl_PNR_DEFAULT_DIR    = $(PNR_DEFAULT_DIR)/dfl
+dfl_PNR_DEFAULT_UNITS := ade_dfl_match ade_dfl_blk ade_dfl_copy
+dfl_GATE_TEST         := dfl_param_roundtrip
+dfl_GATE_SEED         := 340
+dfl_GATE_DV           := dv/dfl
+dfl_GATE_RESET_TB     := dv/gate/ade_dfl_gate_reset_tb.sv
+dfl_GATE_PACKAGE      := rtl/dfl/base/ade_dfl_pkg.sv
+
+# The blocks that hold UNIT, or every block of BLOCK
+pnr_blocks = $(strip $(if $(UNIT),$(foreach block,$(BLOCK_LIST),$(if $(filter $(UNIT),$($(block)_$(1))),$(block))),$(BLOCK_LIST)))
 
 # Column titles of the unit summaries that tools/pnr.sh writes
-PNR_HEADER = printf '%-10s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' \
+PNR_HEADER = printf '%-13s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' \
   unit cells 'area um2' routed unrouted drc 'WC setup' 'WC hold' 'BC setup' 'BC hold' \
   'WC recov' 'WC remov' 'BC recov' 'BC remov' 'hold buf' equiv
 
-.PHONY: pnr
+.PHONY: pnr pnr-block
 
 pnr:
-	@mkdir -p $(PNR_DIR)
+	@test -n "$(call pnr_blocks,UNITS)" || { echo "pnr: no unit $(UNIT) in $(BLOCK_LIST)"; exit 1; }
 	@status=0; \
-	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ \
-	  sh -c '$(call pnr_cmd,@,rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR))' || status=1; \
+	for block in $(call pnr_blocks,UNITS); do \
+	  echo "pnr: block $$block"; \
+	  $(MAKE) --no-print-directory -s pnr-block PNR_BLOCK=$$block || status=1; \
+	done; \
+	exit $$status
+
+PNR_BLOCK_DIR   = $($(PNR_BLOCK)_PNR_DIR)
+PNR_BLOCK_UNITS = $(if $(UNIT),$(UNIT),$($(PNR_BLOCK)_UNITS))
+PNR_BLOCK_BUILD = $(call $(PNR_BLOCK)_BUILD_F,$(PNR_BUILD))
+PNR_GATE_ARGS   = $(foreach item,TEST SEED DV RESET_TB PACKAGE,$($(PNR_BLOCK)_GATE_$(item)))
+
+pnr-block:
+	@mkdir -p $(PNR_BLOCK_DIR)
+	@status=0; \
+	printf '%s\n' $(PNR_BLOCK_UNITS) | xargs -P $(PNR_JOBS) -I @ \
+	  sh -c '$(call pnr_cmd,@,$(PNR_BLOCK_BUILD),$($(PNR_BLOCK)_DESIGN_F),$(PNR_BLOCK_DIR))' || \
+	  status=1; \
 	$(PNR_HEADER); \
-	for unit in $(PNR_UNITS); do \
-	  cat $(PNR_DIR)/$$unit.summary 2>/dev/null || \
-	    { printf '%-10s no result\n' $$unit; status=1; }; \
+	for unit in $(PNR_BLOCK_UNITS); do \
+	  cat $(PNR_BLOCK_DIR)/$$unit.summary 2>/dev/null || \
+	    { printf '%-13s no result\n' $$unit; status=1; }; \
 	done; \
 	if [ -z "$(UNIT)" ]; then \
-	  $(call pnr_gate_cmd,$(TOP),rtl/build_$(PNR_BUILD).f,$(DESIGN_F),$(PNR_DIR)) || status=1; \
-	  tail -n 2 $(PNR_DIR)/gate.log; \
+	  $(call pnr_gate_cmd,$($(PNR_BLOCK)_TOP),$(PNR_BLOCK_BUILD),$($(PNR_BLOCK)_DESIGN_F),$(PNR_BLOCK_DIR),$(PNR_GATE_ARGS)) || \
+	    status=1; \
+	  tail -n 2 $(PNR_BLOCK_DIR)/gate.log; \
 	fi; \
 	exit $$status
 
-# The open buffer and the compressor at the default build, one at a time, to
-# show that the full-size memories place, route and meet the clock. The pnr
-# target does not call it. UNIT picks one of the two.
-PNR_DEFAULT_DIR   ?= $(PNR_DIR)/default
-PNR_DEFAULT_UNITS := $(if $(UNIT),$(UNIT),ade_obuf ade_lz4c)
+# The units with the largest memories at the default build, one at a time, to
+# show that the full-size memories place, route and meet the clock: the open
+# buffer and the compressor of the record engine, and the matcher, the block
+# buffers and the copy engine of the DEFLATE engine. The pnr target does not
+# call it. UNIT picks one of them.
+PNR_DEFAULT_DIR ?= $(PNR_DIR)/default
 
-.PHONY: pnr-default
+.PHONY: pnr-default pnr-default-block
 
 pnr-default:
-	@mkdir -p $(PNR_DEFAULT_DIR)
+	@test -n "$(call pnr_blocks,PNR_DEFAULT_UNITS)" || \
+	  { echo "pnr-default: no unit $(UNIT) in $(BLOCK_LIST)"; exit 1; }
 	@status=0; \
-	for unit in $(PNR_DEFAULT_UNITS); do \
+	for block in $(call pnr_blocks,PNR_DEFAULT_UNITS); do \
+	  echo "pnr-default: block $$block"; \
+	  $(MAKE) --no-print-directory -s pnr-default-block PNR_BLOCK=$$block || status=1; \
+	done; \
+	exit $$status
+
+PNR_DEFAULT_BLOCK_DIR   = $($(PNR_BLOCK)_PNR_DEFAULT_DIR)
+PNR_DEFAULT_BLOCK_UNITS = $(if $(UNIT),$(UNIT),$($(PNR_BLOCK)_PNR_DEFAULT_UNITS))
+
+pnr-default-block:
+	@mkdir -p $(PNR_DEFAULT_BLOCK_DIR)
+	@status=0; \
+	for unit in $(PNR_DEFAULT_BLOCK_UNITS); do \
 	  echo "pnr-default: $$unit"; \
-	  rm -f $(PNR_DEFAULT_DIR)/$$unit.summary; \
-	  $(call pnr_cmd,$$unit,rtl/build_default.f,$(DESIGN_F),$(PNR_DEFAULT_DIR)) || status=1; \
+	  rm -f $(PNR_DEFAULT_BLOCK_DIR)/$$unit.summary; \
+	  $(call pnr_cmd,$$unit,$(call $(PNR_BLOCK)_BUILD_F,default),$($(PNR_BLOCK)_DESIGN_F),$(PNR_DEFAULT_BLOCK_DIR)) || \
+	    status=1; \
 	done; \
 	$(PNR_HEADER); \
-	for unit in $(PNR_DEFAULT_UNITS); do \
-	  cat $(PNR_DEFAULT_DIR)/$$unit.summary 2>/dev/null || \
-	    { printf '%-10s no result\n' $$unit; status=1; }; \
+	for unit in $(PNR_DEFAULT_BLOCK_UNITS); do \
+	  cat $(PNR_DEFAULT_BLOCK_DIR)/$$unit.summary 2>/dev/null || \
+	    { printf '%-13s no result\n' $$unit; status=1; }; \
 	done; \
 	exit $$status
 
