@@ -23,13 +23,13 @@ module ade_dfl_tree_chk
     input logic                        enc_tree_set_free,
     input logic                        enc_tree_set_free_id,
 
-    input logic [1:0] set_busy_q,
-    input logic       set_q,
+    input logic [1:0] set_busy,
+    input logic       table_set,
 
     input logic lit_code_valid,
     input logic dist_code_valid,
-    input logic walk2_valid_q,
-    input logic walk2_dist_q
+    input logic walk_out_valid,
+    input logic walk_out_dist
 );
 
   localparam int BUDGET = 1536;
@@ -59,7 +59,7 @@ module ade_dfl_tree_chk
         block_abort_q  <= blk_tree_desc.abort;
         offered_q      <= 1'b0;
         block_cycles_q <= '0;
-      end else if (block_open_q && !offered_q && !set_busy_q[set_q] && block_cycles_q != '1) begin
+      end else if (block_open_q && !offered_q && !set_busy[table_set] && block_cycles_q != '1) begin
         block_cycles_q <= block_cycles_q + 1'b1;
       end
       if (tree_enc_valid) offered_q <= 1'b1;
@@ -115,19 +115,19 @@ module ade_dfl_tree_chk
   a_write_free_set :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    tree_enc_wr_en |-> tree_enc_wr_set == set_q && !set_busy_q[tree_enc_wr_set]
+    tree_enc_wr_en |-> tree_enc_wr_set == table_set && !set_busy[tree_enc_wr_set]
   );
 
   a_offer_free_set :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    tree_enc_valid |-> tree_enc_desc.set == set_q && !set_busy_q[set_q] && !tree_enc_wr_en
+    tree_enc_valid |-> tree_enc_desc.set == table_set && !set_busy[table_set] && !tree_enc_wr_en
   );
 
   a_free_busy_set :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    enc_tree_set_free |-> set_busy_q[enc_tree_set_free_id]
+    enc_tree_set_free |-> set_busy[enc_tree_set_free_id]
   );
 
   // ==========================================================================
@@ -161,12 +161,12 @@ module ade_dfl_tree_chk
 
   a_lit_walk :
   assert property (
-    @(posedge clk) disable iff (!rst_n) lit_code_valid == (walk2_valid_q && !walk2_dist_q)
+    @(posedge clk) disable iff (!rst_n) lit_code_valid == (walk_out_valid && !walk_out_dist)
   );
 
   a_dist_walk :
   assert property (
-    @(posedge clk) disable iff (!rst_n) dist_code_valid == (walk2_valid_q && walk2_dist_q)
+    @(posedge clk) disable iff (!rst_n) dist_code_valid == (walk_out_valid && walk_out_dist)
   );
 
 endmodule
