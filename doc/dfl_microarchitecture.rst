@@ -514,6 +514,22 @@ fixed block then rewrites LITLEN and DIST with the fixed codes, a dynamic
 block writes its HEADER table, and a stored block writes nothing more.
 Finally the encoder descriptor is offered.
 
+The unit is split into the modules listed in the following table. The top
+level holds only their instances.
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+ade_dfl_tree_seq       block steps, descriptor, table sets, bit position, block
+                       sizes and type, encoder descriptor
+ade_dfl_tree_scan      count reads, scan and fixed size
+ade_dfl_tree_build     code builder of one alphabet (three instances)
+ade_dfl_tree_walk      walk over both alphabets, dynamic data size, HLIT and HDIST
+ade_dfl_tree_rle       run-length coder
+ade_dfl_tree_clen      code-length code, HCLEN and header size
+ade_dfl_tree_write     HEADER entries and the table write port
+=====================  ==========================================================
+
 The steps of one block are listed in the following table, with their cycle
 counts in the worst case (every one of the 316 symbols used).
 
