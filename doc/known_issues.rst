@@ -218,9 +218,15 @@ so far are listed in the following table.
        laid out whole.
    * - Untested from the ports
      - The saturation of IN_BYTES needs an input packet above 16 MiB and is
-       not tested. A CPL3 read or an IRQ_STATUS clear in the exact cycle of
-       a completion push is checked by assertions in ade_dfl_ctl_chk and by
-       the completion poller, not by a directed test.
+       not tested.
+   * - CPL3 read of an empty queue at a push
+     - The meeting table of the interface datasheet (section 8) gives
+       CPL_COUNT as unchanged when a CPL3 read meets a completion push, and
+       does not name the empty queue. There the read finds no entry, returns
+       zero and pops nothing, so the pushed entry stays and CPL_COUNT goes
+       from 0 to 1. ``dfl_cpl_pop_push_empty`` checks this outcome, which
+       follows from the rules that a completion is visible from the cycle
+       after its push and that none is dropped.
    * - Decoder file length
      - ``ade_dfl_dec.sv`` is about 860 lines, of which about 230 are
        instance connections, past the split guide of about 600 lines of

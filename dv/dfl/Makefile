@@ -25,7 +25,7 @@ RTL_FILES   := -F $(REPO_DIR)/rtl/ade_dfl_sim.f -F $(REPO_DIR)/rtl/build_dfl_$(B
 BUILD_DEFS  := $(shell sed -n 's/^+define+\(ADE_[A-Z_]*\)=\([0-9]*\).*/-D\1=\2/p' \
                  $(REPO_DIR)/rtl/build_dfl_$(BUILD).f)
 
-INCLUDES    := -I$(DFL_DIR)/model -I$(DFL_DIR)/tb -I$(DV_DIR)/tests/cases
+INCLUDES    := -I$(DFL_DIR)/model -I$(DFL_DIR)/tb -I$(DV_DIR)/tests/cases -I$(DV_DIR)/common
 CXXFLAGS_TB := -O2 -std=c++17 $(INCLUDES) $(BUILD_DEFS)
 LIBS        := -lz
 
@@ -41,6 +41,7 @@ TB_SRCS     := $(DFL_DIR)/tb/tb_main.cpp \
                $(DFL_DIR)/tb/tb_tests_ctl.cpp \
                $(DFL_DIR)/tb/tb_tests_reset.cpp \
                $(DFL_DIR)/tb/tb_tests_perf.cpp \
+               $(DFL_DIR)/tb/tb_tests_regs.cpp \
                $(wildcard $(DFL_DIR)/tb/tb_tests_dec.cpp) \
                $(wildcard $(DV_DIR)/tests/cases/dfl_streams.cpp)
 

@@ -138,6 +138,10 @@ class Env {
   void axi_queue(const AxiOp& op) { axi_ops_.push_back(op); }
   // Reads CPL0 to CPL3 and checks the entry; false when CPL0 reads not valid
   bool pop_completion();
+  // Checks a head entry that a test read and popped with its own accesses
+  void take_completion(uint32_t word0, uint32_t word1, uint32_t word2, uint32_t word3) {
+    check_completion(word0, word1, word2, word3);
+  }
   bool axi_idle() const { return !axi_busy_ && axi_ops_.empty(); }
 
   // Traffic. A packet ends at its only tlast beat and may break the framing
