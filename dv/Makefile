@@ -43,8 +43,9 @@ TB_SRCS     := $(DV_DIR)/tb/tb_main.cpp \
                $(DV_DIR)/tb/tb_tests_zeroize.cpp \
                $(DV_DIR)/tb/tb_tests_sweep.cpp \
                $(DV_DIR)/tb/tb_tests_invariant.cpp \
+               $(DV_DIR)/tb/tb_tests_regs.cpp \
                $(DV_DIR)/tb/tb_probe.cpp
-INCLUDES    := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(DV_DIR)/tests/cases
+INCLUDES    := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(DV_DIR)/tests/cases -I$(DV_DIR)/common
 
 CXXFLAGS_TB := -O2 -std=c++17 $(INCLUDES) $(BUILD_DEFS)
 LIBS        := -llz4 -lcrypto

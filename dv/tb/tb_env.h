@@ -118,6 +118,8 @@ class Env {
   uint32_t reg_read(uint32_t address);
   void reg_write(uint32_t address, uint32_t data);
   uint32_t reg_write_read(uint32_t address, uint32_t data);
+  // Checks a head entry that a test read and popped with its own accesses
+  void take_completion(uint32_t word0, uint32_t word1) { check_completion(word0, word1); }
 
   // Traffic
   void load_key(const ade::KeyLoad& load);
