@@ -494,6 +494,8 @@ Requests in one cycle                   Outcome
 AXI4-Lite read and write, same          both are served, the read returns the value
 register                                before the write
 CPL3 read and a completion push         both happen, CPL_COUNT is unchanged
+CPL3 read of an empty queue and a       the read returns zero and pops nothing,
+completion push                         CPL_COUNT goes from 0 to 1
 interrupt event and a write-one-to-     the bit stays set
 clear of its bit
 completions from both directions        both are pushed, compress first
