@@ -515,6 +515,22 @@ fixed block then rewrites LITLEN and DIST with the fixed codes, a dynamic
 block writes its HEADER table, and a stored block writes nothing more.
 Finally the encoder descriptor is offered.
 
+The unit is split into the modules listed in the following table. The top
+level holds only their instances.
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+ade_dfl_tree_seq       block steps, descriptor, table sets, bit position, block
+                       sizes and type, encoder descriptor
+ade_dfl_tree_scan      count reads, scan and fixed size
+ade_dfl_tree_build     code builder of one alphabet (three instances)
+ade_dfl_tree_walk      walk over both alphabets, dynamic data size, HLIT and HDIST
+ade_dfl_tree_rle       run-length coder
+ade_dfl_tree_clen      code-length code, HCLEN and header size
+ade_dfl_tree_write     HEADER entries and the table write port
+=====================  ==========================================================
+
 The steps of one block are listed in the following table, with their cycle
 counts in the worst case (every one of the 316 symbols used).
 
@@ -788,8 +804,10 @@ submodules of the following table.
 ==================  ============================================================
 Module              Work
 ==================  ============================================================
-ade_dfl_dec         job intake, block and dynamic header fields, run-length
-                    coded lengths, decode control and status, done
+ade_dfl_dec         connections of the submodules below
+ade_dfl_dec_seq     job intake, block and dynamic header fields, stored-block
+                    copy, decode control and status, done
+ade_dfl_dec_lens    code-length code, builder loads, run-length coded lengths
 ade_dfl_dec_tok     length and distance values, token register, eight-entry
                     token queue (``ade_fifo``), stop sampling
 ade_dfl_dec_in      input register, framing classes of each beat, input byte
@@ -800,6 +818,12 @@ ade_dfl_dec_build   code lengths and counts, canonical codes, code checks,
                     table fill (one instance per alphabet)
 ade_dfl_dec_pkg     table entry, loop states, extra-bit and base tables
 ==================  ============================================================
+
+The sequencer (``ade_dfl_dec_seq``) holds the decode state and tells the
+other stages which phase it is in. The code-length stage
+(``ade_dfl_dec_lens``) turns the code-length symbols of the loop into writes
+of both builders and reports each run back to the sequencer, which checks it
+and restarts the loop.
 
 A job starts with a START token that carries ``job_out_max``. The decoder then
 parses block headers, sends stored bytes as LIT tokens of up to eight bytes,
