@@ -131,10 +131,11 @@ uint64_t push_cycle(Env& env, int id, const TimedAccess& access, const JobTiming
   return rise - 1;
 }
 
-// CPL0 of a successful seal of the test context, for an entry that a CPL1
+// CPL0 of a successful job of the test context, for an entry that a CPL1
 // read popped before CPL0 could see it
-uint32_t seal_word0(int id) {
-  return 1u | static_cast<uint32_t>(id & 0xff) << 8 | static_cast<uint32_t>(kContext) << 16;
+uint32_t ok_word0(int id, int op) {
+  return 1u | static_cast<uint32_t>(op) << 1 | static_cast<uint32_t>(id & 0xff) << 8 |
+         static_cast<uint32_t>(kContext) << 16;
 }
 
 // Waits for the output packet of every job up to last_id and for count
@@ -155,18 +156,22 @@ bool wait_entries(Env& env, int last_id, uint32_t count) {
   return false;
 }
 
-// Pops and checks the expected number of entries, as a host would
-void drain(Env& env, uint32_t expected) {
+// Pops and checks the expected number of entries, as a host would, and
+// returns the last CPL1 word
+uint32_t drain(Env& env, uint32_t expected) {
+  uint32_t word1 = 0;
   for (uint32_t popped = 0; popped < expected; ++popped) {
     const uint32_t word0 = env.reg_read(kRegCpl0);
     if (!(word0 & 1)) {
       env.fail("completion %u of %u missing", popped + 1, expected);
-      return;
+      return 0;
     }
-    env.take_completion(word0, env.reg_read(kRegCpl1));
+    word1 = env.reg_read(kRegCpl1);
+    env.take_completion(word0, word1);
   }
   const uint32_t left = cpl_count(env);
   if (left != 0) env.fail("CPL_COUNT %u after popping the %u entries", left, expected);
+  return word1;
 }
 
 void finish(Env& env) {
@@ -176,7 +181,8 @@ void finish(Env& env) {
   env.run_until_idle();
 }
 
-// One CPL1 read aimed offset cycles from the push of a seal of input
+// One CPL1 read aimed offset cycles from the push of the job that submit
+// queues
 struct PopTrial {
   int id = -1;
   long at = 0;  // read cycle against the push
@@ -185,11 +191,12 @@ struct PopTrial {
   std::shared_ptr<TimedAccess> read;
 };
 
-bool pop_trial(Env& env, const std::vector<uint8_t>& input, const JobTiming& timing, int offset, PopTrial& trial) {
+bool pop_trial(Env& env, const std::function<int()>& submit, const JobTiming& timing, int offset,
+               PopTrial& trial) {
   env.reg_write(kRegIrqStatus, kIrqCpl);
   trial.read = std::make_shared<TimedAccess>();
   trial.read->address = kRegCpl1;
-  trial.id = env.seal(kContext, input, 0);
+  trial.id = submit();
   if (!run_timed(env, trial.id, trial.read, timing.push + offset)) return false;
   const uint64_t push = push_cycle(env, trial.id, *trial.read, timing);
   trial.at = static_cast<long>(trial.read->ar_cycle) - static_cast<long>(push);
@@ -246,80 +253,98 @@ void clear_sweep(Env& env, uint32_t bit, const std::function<int()>& submit) {
   if (!hit) env.fail("no %s clear took effect in the push cycle", name);
 }
 
-}  // namespace
-
-// ============================================================================
-// CPL1 read against a completion push
-// ============================================================================
-
 // The first completion is pushed into an empty queue while CPL1 is read. A
 // read up to the push cycle sees an empty queue and pops nothing, so the
 // entry stays. A later read pops it.
-TB_TEST(cpl_pop_push_empty) {
-  quiet_block(env);
-  const std::vector<uint8_t> input = ade::corpus_text(81, 600);
-  const JobTiming timing = calibrate(env, input);
-  drain(env, 1);
-  if (env.errors()) return;
-
+void empty_sweep(Env& env, const char* name, int op, const std::function<int()>& submit) {
+  const JobTiming timing = calibrate(env, submit);
+  const uint32_t length = drain(env, 1) & 0xffff;
   long last_kept = -100;
   long first_popped = 100;
   for (int offset = kFirstOffset; offset <= kLastOffset && env.errors() == 0; ++offset) {
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
-    const uint32_t length = static_cast<uint32_t>(env.sealed_records[trial.id].size());
-    std::printf("empty queue: CPL1 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", trial.at,
-                trial.value, trial.count);
+    if (!pop_trial(env, submit, timing, offset, trial)) return;
+    std::printf("%s into an empty queue: CPL1 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n",
+                name, trial.at, trial.value, trial.count);
     if (trial.at <= 0) {
       if (trial.count != 1) {
-        env.fail("CPL1 read %+ld cycles from the first push: CPL_COUNT %u, expected 1", trial.at, trial.count);
+        env.fail("%s: CPL1 read %+ld cycles from the first push: CPL_COUNT %u, expected 1", name, trial.at,
+                 trial.count);
       }
       drain(env, trial.count);
       last_kept = std::max(last_kept, trial.at);
     } else {
       if ((trial.value & 0xffff) != length || trial.count != 0) {
-        env.fail("CPL1 read %+ld cycles after the push: 0x%08x and CPL_COUNT %u, expected LEN %u and 0", trial.at,
-                 trial.value, trial.count, length);
+        env.fail("%s: CPL1 read %+ld cycles after the push: 0x%08x and CPL_COUNT %u, expected LEN %u and 0", name,
+                 trial.at, trial.value, trial.count, length);
       }
-      env.take_completion(seal_word0(trial.id), trial.value);
+      env.take_completion(ok_word0(trial.id, op), trial.value);
       first_popped = std::min(first_popped, trial.at);
     }
   }
   if (last_kept != 0 || first_popped != 1) {
-    env.fail("the read in the push cycle was not hit: last read of an empty queue %+ld, first pop %+ld", last_kept,
-             first_popped);
+    env.fail("%s: the read in the push cycle was not hit: last read of an empty queue %+ld, first pop %+ld", name,
+             last_kept, first_popped);
   }
-  finish(env);
 }
 
 // One older entry of another job waits while the next completion is
 // pushed. Wherever the read falls, it pops the older entry and CPL_COUNT ends
 // at one.
-TB_TEST(cpl_pop_push_busy) {
-  quiet_block(env);
-  const std::vector<uint8_t> input = ade::corpus_text(82, 600);
-  const JobTiming timing = calibrate(env, input);
+void busy_sweep(Env& env, const char* name, const std::function<int()>& submit) {
+  const JobTiming timing = calibrate(env, submit);
   drain(env, 1);
-  if (env.errors()) return;
-
   bool hit = false;
   for (int offset = kFirstOffset; offset <= kLastOffset && env.errors() == 0; ++offset) {
     const int older = env.seal(kContext, ade::corpus_text(200 + offset, 40), 0);
     if (!wait_entries(env, older, 1)) return;
     const uint32_t word0 = env.reg_read(kRegCpl0);
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
-    std::printf("one entry queued: CPL1 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", trial.at,
-                trial.value, trial.count);
+    if (!pop_trial(env, submit, timing, offset, trial)) return;
+    std::printf("%s onto one entry: CPL1 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", name,
+                trial.at, trial.value, trial.count);
     env.take_completion(word0, trial.value);
     if (trial.count != 1) {
-      env.fail("CPL1 read %+ld cycles from a push onto one entry: CPL_COUNT %u, expected 1", trial.at, trial.count);
+      env.fail("%s: CPL1 read %+ld cycles from a push onto one entry: CPL_COUNT %u, expected 1", name, trial.at,
+               trial.count);
     }
     hit = hit || trial.at == 0;
     drain(env, 1);
   }
-  if (!hit) env.fail("no CPL1 read landed in the push cycle");
+  if (!hit) env.fail("%s: no CPL1 read landed in the push cycle", name);
+}
+
+using Sweep = std::function<void(const char*, int, const std::function<int()>&)>;
+
+// A sweep for a seal and for an open of the record that seal gives
+void both_directions(Env& env, uint64_t text_seed, const Sweep& sweep) {
+  quiet_block(env);
+  const std::vector<uint8_t> input = ade::corpus_text(text_seed, 600);
+  const int sealed = env.seal(kContext, input, 0);
+  if (!wait_entries(env, sealed, 1)) return;
+  drain(env, 1);
+  const std::vector<uint8_t> record = env.sealed_records[sealed];
+  sweep("seal", ade::kSeal, [&env, &input] { return env.seal(kContext, input, 0); });
+  if (env.errors() == 0) sweep("open", ade::kOpen, [&env, &record] { return env.open(kContext, record); });
   finish(env);
+}
+
+}  // namespace
+
+// ============================================================================
+// CPL1 read against a completion push
+// ============================================================================
+
+TB_TEST(cpl_pop_push_empty) {
+  both_directions(env, 81, [&env](const char* name, int op, const std::function<int()>& submit) {
+    empty_sweep(env, name, op, submit);
+  });
+}
+
+TB_TEST(cpl_pop_push_busy) {
+  both_directions(env, 82, [&env](const char* name, int, const std::function<int()>& submit) {
+    busy_sweep(env, name, submit);
+  });
 }
 
 // Fifteen unread entries and one job in flight use the whole credit. A pop
@@ -341,7 +366,7 @@ TB_TEST(cpl_pop_push_near_full) {
     if (!wait_entries(env, last, kEntries)) return;
     const uint32_t word0 = env.reg_read(kRegCpl0);
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
+    if (!pop_trial(env, [&env, &input] { return env.seal(kContext, input, 0); }, timing, offset, trial)) return;
     const uint64_t pop = trial.read->ar_cycle;
     const uint64_t ready = trial.read->job_ready.first(true, env.accept_cycle[trial.id] + 1);
     std::printf("%u entries queued: CPL1 read %+ld cycles from the push, CPL_COUNT %u after, job_ready high again "

@@ -181,7 +181,8 @@ void finish(Env& env) {
   env.run_until_idle();
 }
 
-// One CPL3 read aimed offset cycles from the push of a compress job of input
+// One CPL3 read aimed offset cycles from the push of the job that submit
+// queues
 struct PopTrial {
   int id = -1;
   long at = 0;  // read cycle against the push
@@ -190,11 +191,12 @@ struct PopTrial {
   std::shared_ptr<TimedAccess> read;
 };
 
-bool pop_trial(Env& env, const std::vector<uint8_t>& input, const JobTiming& timing, int offset, PopTrial& trial) {
+bool pop_trial(Env& env, const std::function<int()>& submit, const JobTiming& timing, int offset,
+               PopTrial& trial) {
   env.reg_write(kRegIrqStatus, kIrqCpl);
   trial.read = std::make_shared<TimedAccess>();
   trial.read->address = kRegCpl3;
-  trial.id = env.compress(input);
+  trial.id = submit();
   if (!run_timed(env, trial.id, trial.read, timing.push + offset)) return false;
   const uint64_t push = push_cycle(env, trial.id, *trial.read, timing);
   trial.at = static_cast<long>(trial.read->ar_cycle) - static_cast<long>(push);
@@ -251,81 +253,101 @@ void clear_sweep(Env& env, uint32_t bit, const std::function<int()>& submit) {
   if (!hit) env.fail("no %s clear took effect in the push cycle", name);
 }
 
-}  // namespace
-
-// ============================================================================
-// CPL3 read against a completion push
-// ============================================================================
-
 // The first completion is pushed into an empty queue while CPL3 is read. A
 // read up to the push cycle sees an empty queue, reads zero and pops
 // nothing, so the entry stays. A later read pops it.
-TB_TEST(dfl_cpl_pop_push_empty) {
-  quiet_block(env);
-  const std::vector<uint8_t> input = text_bytes(71, 600);
-  const JobTiming timing = calibrate(env, input);
+void empty_sweep(Env& env, const char* name, const std::function<int()>& submit) {
+  const JobTiming timing = calibrate(env, submit);
   drain(env, 1);
-  if (env.errors()) return;
-
   long last_empty = -100;
   long first_popped = 100;
   for (int offset = kFirstOffset; offset <= kLastOffset && env.errors() == 0; ++offset) {
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
+    if (!pop_trial(env, submit, timing, offset, trial)) return;
     const uint32_t crc = env.job(trial.id).expect.crc;
-    std::printf("empty queue: CPL3 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", trial.at,
-                trial.value, trial.count);
+    std::printf("%s into an empty queue: CPL3 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n",
+                name, trial.at, trial.value, trial.count);
     if (trial.at <= 0) {
       if (trial.value != 0 || trial.count != 1) {
-        env.fail("CPL3 read %+ld cycles from the first push: 0x%08x and CPL_COUNT %u, expected 0 and 1", trial.at,
-                 trial.value, trial.count);
+        env.fail("%s: CPL3 read %+ld cycles from the first push: 0x%08x and CPL_COUNT %u, expected 0 and 1", name,
+                 trial.at, trial.value, trial.count);
       }
       drain(env, 1);
       last_empty = std::max(last_empty, trial.at);
     } else {
       if (trial.value != crc || trial.count != 0) {
-        env.fail("CPL3 read %+ld cycles after the push: 0x%08x and CPL_COUNT %u, expected CRC 0x%08x and 0", trial.at,
-                 trial.value, trial.count, crc);
+        env.fail("%s: CPL3 read %+ld cycles after the push: 0x%08x and CPL_COUNT %u, expected CRC 0x%08x and 0", name,
+                 trial.at, trial.value, trial.count, crc);
       }
       if (trial.value == crc) take_unseen(env, trial.id, crc);
       first_popped = std::min(first_popped, trial.at);
     }
   }
   if (last_empty != 0 || first_popped != 1) {
-    env.fail("the read in the push cycle was not hit: last read of an empty queue %+ld, first pop %+ld", last_empty,
-             first_popped);
+    env.fail("%s: the read in the push cycle was not hit: last read of an empty queue %+ld, first pop %+ld", name,
+             last_empty, first_popped);
   }
-  finish(env);
 }
 
 // One older entry of another job waits while the next completion is
 // pushed. Wherever the read falls, it pops the older entry and CPL_COUNT ends
 // at one.
-TB_TEST(dfl_cpl_pop_push_busy) {
-  quiet_block(env);
-  const std::vector<uint8_t> input = text_bytes(72, 600);
-  const JobTiming timing = calibrate(env, input);
+void busy_sweep(Env& env, const char* name, const std::function<int()>& submit) {
+  const JobTiming timing = calibrate(env, submit);
   drain(env, 1);
-  if (env.errors()) return;
-
   bool hit = false;
   for (int offset = kFirstOffset; offset <= kLastOffset && env.errors() == 0; ++offset) {
     env.compress(text_bytes(200 + offset, 50));
     if (!wait_entries(env, 1)) return;
     const Head head = read_head(env);
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
-    std::printf("one entry queued: CPL3 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", trial.at,
-                trial.value, trial.count);
+    if (!pop_trial(env, submit, timing, offset, trial)) return;
+    std::printf("%s onto one entry: CPL3 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n", name,
+                trial.at, trial.value, trial.count);
     env.take_completion(head.words[0], head.words[1], head.words[2], trial.value);
     if (trial.count != 1) {
-      env.fail("CPL3 read %+ld cycles from a push onto one entry: CPL_COUNT %u, expected 1", trial.at, trial.count);
+      env.fail("%s: CPL3 read %+ld cycles from a push onto one entry: CPL_COUNT %u, expected 1", name, trial.at,
+               trial.count);
     }
     hit = hit || trial.at == 0;
     drain(env, 1);
   }
-  if (!hit) env.fail("no CPL3 read landed in the push cycle");
+  if (!hit) env.fail("%s: no CPL3 read landed in the push cycle", name);
+}
+
+using Sweep = std::function<void(const char*, const std::function<int()>&)>;
+
+// A sweep for a compress job and for a decompress job of zlib's stream of
+// the same input
+void both_directions(Env& env, uint64_t text_seed, const Sweep& sweep) {
+  quiet_block(env);
+  const std::vector<uint8_t> input = text_bytes(text_seed, 600);
+  const std::vector<uint8_t> stream = zlib_deflate(input, 6);
+  sweep("compress", [&env, &input] { return env.compress(input); });
+  if (env.errors() == 0) {
+    sweep("decompress", [&env, &stream, &input] {
+      return env.decompress(stream, static_cast<uint32_t>(input.size()));
+    });
+  }
   finish(env);
+}
+
+}  // namespace
+
+// ============================================================================
+// CPL3 read against a completion push
+// ============================================================================
+
+TB_TEST(dfl_cpl_pop_push_empty) {
+  both_directions(env, 71, [&env](const char* name, const std::function<int()>& submit) {
+    empty_sweep(env, name, submit);
+  });
+}
+
+TB_TEST(dfl_cpl_pop_push_busy) {
+  both_directions(env, 72, [&env](const char* name, const std::function<int()>& submit) {
+    busy_sweep(env, name, submit);
+  });
 }
 
 // Fifteen unread entries and one job in flight use the whole credit. A pop
@@ -344,7 +366,7 @@ TB_TEST(dfl_cpl_pop_push_near_full) {
     if (!wait_entries(env, kEntries)) return;
     const Head head = read_head(env);
     PopTrial trial;
-    if (!pop_trial(env, input, timing, offset, trial)) return;
+    if (!pop_trial(env, [&env, &input] { return env.compress(input); }, timing, offset, trial)) return;
     const uint64_t pop = trial.read->ar_cycle;
     const uint64_t ready = trial.read->job_ready.first(true, env.job(trial.id).accept_cycle + 1);
     std::printf("%u entries queued: CPL3 read %+ld cycles from the push, CPL_COUNT %u after, job_ready high again "
