@@ -174,8 +174,8 @@ and the two results, and is pushed into the completion queue in that cycle.
 A completion therefore reaches the queue one cycle after the later of its
 two reports.
 
-The completion queue holds CPL_DEPTH records in flops and has two push
-ports. When both directions complete in one cycle, the compress record takes
+The completion queue (the shared ``ade_cplq``) holds CPL_DEPTH records in
+flops and has two push ports. When both directions complete in one cycle, the compress record takes
 the first free entry. CPL0 to CPL3 show the head, and a CPL3 read of a valid
 head pops it. A push and a pop in one cycle leave CPL_COUNT unchanged.
 
@@ -188,8 +188,9 @@ directions can add to one counter in the same cycle.
 3.3 Registers
 -------------
 
-The register file (``ade_dfl_ctl_regs``) follows the record engine's. The
-write address and write data are each held in a register until the write is
+The register file (``ade_dfl_ctl_regs``) holds the register map and decode,
+and its channels are the AXI4-Lite port (``ade_axil_port``) that the record
+engine uses too. The write address and write data are each held in a register until the write is
 done, which closes their channel and gives at most one transfer every two
 cycles. The write is performed in the cycle after both registers are full,
 provided the response register is free. The read address passes a bypass
@@ -514,6 +515,22 @@ fixed block then rewrites LITLEN and DIST with the fixed codes, a dynamic
 block writes its HEADER table, and a stored block writes nothing more.
 Finally the encoder descriptor is offered.
 
+The unit is split into the modules listed in the following table. The top
+level holds only their instances.
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+ade_dfl_tree_seq       block steps, descriptor, table sets, bit position, block
+                       sizes and type, encoder descriptor
+ade_dfl_tree_scan      count reads, scan and fixed size
+ade_dfl_tree_build     code builder of one alphabet (three instances)
+ade_dfl_tree_walk      walk over both alphabets, dynamic data size, HLIT and HDIST
+ade_dfl_tree_rle       run-length coder
+ade_dfl_tree_clen      code-length code, HCLEN and header size
+ade_dfl_tree_write     HEADER entries and the table write port
+=====================  ==========================================================
+
 The steps of one block are listed in the following table, with their cycle
 counts in the worst case (every one of the 316 symbols used).
 
@@ -787,8 +804,10 @@ submodules of the following table.
 ==================  ============================================================
 Module              Work
 ==================  ============================================================
-ade_dfl_dec         job intake, block and dynamic header fields, run-length
-                    coded lengths, decode control and status, done
+ade_dfl_dec         connections of the submodules below
+ade_dfl_dec_seq     job intake, block and dynamic header fields, stored-block
+                    copy, decode control and status, done
+ade_dfl_dec_lens    code-length code, builder loads, run-length coded lengths
 ade_dfl_dec_tok     length and distance values, token register, eight-entry
                     token queue (``ade_fifo``), stop sampling
 ade_dfl_dec_in      input register, framing classes of each beat, input byte
@@ -799,6 +818,12 @@ ade_dfl_dec_build   code lengths and counts, canonical codes, code checks,
                     table fill (one instance per alphabet)
 ade_dfl_dec_pkg     table entry, loop states, extra-bit and base tables
 ==================  ============================================================
+
+The sequencer (``ade_dfl_dec_seq``) holds the decode state and tells the
+other stages which phase it is in. The code-length stage
+(``ade_dfl_dec_lens``) turns the code-length symbols of the loop into writes
+of both builders and reports each run back to the sequencer, which checks it
+and restarts the loop.
 
 A job starts with a START token that carries ``job_out_max``. The decoder then
 parses block headers, sends stored bytes as LIT tokens of up to eight bytes,
