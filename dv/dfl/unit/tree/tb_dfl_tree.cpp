@@ -85,24 +85,21 @@ static int tree_depth(const Counts& counts) {
   return nodes.front().depth;
 }
 
-// Code lengths by the steps of the specification, written apart from the
-// model so that the two can be held against each other
-static std::vector<uint8_t> spec_lengths(const Counts& counts, int limit) {
-  int size = counts.size();
-  std::vector<uint8_t> lengths(size, 0);
+// Leaf counts per length, deeper leaves counted at the limit, and the
+// overflow of the two-queue tree, with the used symbols in sorted order
+struct LimitStart {
   std::vector<int> order;
-  for (int s = 0; s < size; s++)
+  std::vector<int> bl_count;
+  int overflow = 0;
+};
+
+static LimitStart limit_start(const Counts& counts, int limit) {
+  LimitStart start;
+  start.bl_count.assign(limit + 1, 0);
+  std::vector<int>& order = start.order;
+  for (int s = 0; s < (int)counts.size(); s++)
     if (counts[s]) order.push_back(s);
-  if (order.size() < 2) {
-    int other = (order.empty() || order[0] != 0) ? 0 : 1;
-    if (order.empty()) {
-      lengths[0] = lengths[1] = 1;
-    } else {
-      lengths[order[0]] = 1;
-      lengths[other] = 1;
-    }
-    return lengths;
-  }
+  if (order.size() < 2) return start;
   std::stable_sort(order.begin(), order.end(),
                    [&](int a, int b) { return counts[a] < counts[b]; });
 
@@ -124,15 +121,34 @@ static std::vector<uint8_t> spec_lengths(const Counts& counts, int limit) {
     weight.push_back(weight[a] + weight[b]);
   }
 
-  // Depths, counts per length and the overflow fix
   std::vector<int> depth(weight.size(), 0);
   for (int n = weight.size() - 2; n >= 0; n--) depth[n] = depth[parent[n]] + 1;
-  std::vector<int> bl_count(limit + 1, 0);
-  int overflow = 0;
   for (size_t n = 0; n + 1 < weight.size(); n++) {
-    if (depth[n] > limit) overflow++;
-    if ((int)n < leaves) bl_count[std::min(depth[n], limit)]++;
+    if (depth[n] > limit) start.overflow++;
+    if ((int)n < leaves) start.bl_count[std::min(depth[n], limit)]++;
   }
+  return start;
+}
+
+// Code lengths by the steps of the specification, written apart from the
+// model so that the two can be held against each other
+static std::vector<uint8_t> spec_lengths(const Counts& counts, int limit) {
+  int size = counts.size();
+  std::vector<uint8_t> lengths(size, 0);
+  LimitStart start = limit_start(counts, limit);
+  const std::vector<int>& order = start.order;
+  if (order.size() < 2) {
+    int other = (order.empty() || order[0] != 0) ? 0 : 1;
+    if (order.empty()) {
+      lengths[0] = lengths[1] = 1;
+    } else {
+      lengths[order[0]] = 1;
+      lengths[other] = 1;
+    }
+    return lengths;
+  }
+  std::vector<int>& bl_count = start.bl_count;
+  int overflow = start.overflow;
   while (overflow > 0) {
     int k = limit - 1;
     while (bl_count[k] == 0) k--;
@@ -145,6 +161,42 @@ static std::vector<uint8_t> spec_lengths(const Counts& counts, int limit) {
   for (int length = limit; length >= 1; length--)
     for (int i = 0; i < bl_count[length]; i++) lengths[order[at++]] = length;
   return lengths;
+}
+
+// Cycles of the builder's length-limit phase, the last one included. Steps
+// at LIMIT-1 go together, and a step at LIMIT-2 takes up to two more.
+static int limit_cycles(const Counts& counts, int limit) {
+  LimitStart start = limit_start(counts, limit);
+  if (start.order.size() < 2) return 0;
+  std::vector<int>& bl = start.bl_count;
+  int overflow = start.overflow;
+  int cycles = 1;
+  while (overflow > 0) {
+    int k = limit - 1;
+    while (k > 0 && bl[k] == 0) k--;
+    if (k == 0) break;
+    int drop;
+    if (k == limit - 1) {
+      int steps = std::min(bl[k], (overflow + 1) / 2);
+      bl[k] -= steps;
+      bl[limit] += steps;
+      drop = 2 * steps;
+    } else if (k == limit - 2) {
+      int follow = overflow > 4 ? 2 : overflow > 2 ? 1 : 0;
+      bl[k]--;
+      bl[k + 1] += 2 - follow;
+      bl[limit] += follow - 1;
+      drop = 2 * (1 + follow);
+    } else {
+      bl[k]--;
+      bl[k + 1] += 2;
+      bl[limit]--;
+      drop = 2;
+    }
+    overflow = overflow > drop ? overflow - drop : 0;
+    cycles++;
+  }
+  return cycles;
 }
 
 // Code-length symbol counts of the run-length coding of both length lists
@@ -207,9 +259,11 @@ struct Block {
   bool overflow_dist = false;
   bool overflow_clen = false;
   bool model_agrees = true;
+  int limit_expected[3] = {0, 0, 0};
 
   // Seen
   uint64_t accept_cycle = 0;
+  int limit_seen[3] = {0, 0, 0};
   uint64_t cycles = 0;
   bool timed = false;
 };
@@ -361,6 +415,74 @@ static Counts fibonacci_counts(int size, int terms, std::mt19937_64& rng, uint32
   return counts;
 }
 
+// Counts of 1 on flat symbols under a chain of further symbols. Each chain
+// count is the least that keeps the chain, since equal counts pair leaves
+// first, so the flat part sits as deep as the count total allows.
+static Counts flat_chain_counts(int flat, int chain) {
+  Counts counts(flat, 1);
+  std::deque<uint32_t> leaves(flat, 1), nodes;
+  uint32_t larger = 1;
+  auto take = [&]() {
+    std::deque<uint32_t>& from = !leaves.empty() && (nodes.empty() || leaves.front() <= nodes.front()) ? leaves : nodes;
+    uint32_t value = from.front();
+    from.pop_front();
+    return value;
+  };
+  while (leaves.size() + nodes.size() > 1) {
+    uint32_t a = take();
+    uint32_t b = take();
+    larger = std::max(a, b);
+    nodes.push_back(a + b);
+  }
+  uint32_t below = flat, node = flat, count = larger + 1;
+  for (int i = 0; i < chain; i++) {
+    if (i > 0) count = std::max(count, below + 1);
+    counts.push_back(count);
+    below = node;
+    node += count;
+  }
+  return counts;
+}
+
+// The flat and chain counts with the most length-limit cycles of the
+// literal/length builder in a full block of literals
+static Block limit_litlen_block(std::mt19937_64& rng, std::string& detail) {
+  int best_flat = 0, best_chain = 0, best_cycles = 0, best_overflow = 0;
+  for (int chain = 1; chain <= 24; chain++) {
+    for (int flat = 2; flat - 1 + chain <= 256; flat++) {
+      Counts counts = flat_chain_counts(flat, chain);
+      uint64_t total = 0;
+      for (uint32_t count : counts) total += count;
+      if (total > kBlockBytes + 1) break;
+      int cycles = limit_cycles(counts, 15);
+      int overflow = limit_start(counts, 15).overflow;
+      if (std::make_pair(cycles, overflow) > std::make_pair(best_cycles, best_overflow)) {
+        best_flat = flat;
+        best_chain = chain;
+        best_cycles = cycles;
+        best_overflow = overflow;
+      }
+    }
+  }
+
+  // End of block is one of the flat symbols, literals are all the others
+  Counts counts = flat_chain_counts(best_flat, best_chain);
+  std::vector<int> symbols(256);
+  for (int s = 0; s < 256; s++) symbols[s] = s;
+  std::shuffle(symbols.begin(), symbols.end(), rng);
+  Block block;
+  block.kind = "limit_litlen";
+  block.litlen[256] = 1;
+  for (size_t i = 1; i < counts.size(); i++) {
+    block.litlen[symbols[i - 1]] = counts[i];
+    block.bytes += counts[i];
+  }
+  detail = "flat " + std::to_string(best_flat) + " chain " + std::to_string(best_chain) + ", count total " +
+           std::to_string(block.bytes + 1) + ", overflow " + std::to_string(best_overflow) +
+           ", limit cycles " + std::to_string(best_cycles);
+  return block;
+}
+
 // ============================================================================
 // Stimulus
 // ============================================================================
@@ -496,6 +618,10 @@ static std::vector<Block> directed_blocks(uint64_t seed) {
     for (int s = 0; s < 256; s++) deep_litlen.bytes += deep_litlen.litlen[s];
     if (deep_litlen.bytes <= kBlockBytes) list.push_back(deep_litlen);
   }
+
+  std::string limit_detail;
+  list.push_back(limit_litlen_block(gen.rng(), limit_detail));
+  printf("worst length limit: %s\n", limit_detail.c_str());
 
   Block deep_dist;
   deep_dist.kind = "deep_dist_all";
@@ -688,6 +814,12 @@ class Bench {
         progress = true;
         take_write(busy);
       }
+      if (next_enc < next_desc && next_enc < blocks.size()) {
+        Block& block = blocks[next_enc];
+        block.limit_seen[0] += top_->lit_limit;
+        block.limit_seen[1] += top_->dist_limit;
+        block.limit_seen[2] += top_->clen_limit;
+      }
       if (top_->tree_enc_valid && !valid_seen && next_enc < blocks.size()) {
         valid_seen = true;
         valid_cycle = cycle_;
@@ -833,6 +965,11 @@ class Bench {
     if (top_->enc_desc_bytes != block.bytes) fail(where + ": byte count differs");
     if (top_->enc_desc_seq_count != block.seq_count) fail(where + ": sequence count differs");
     TableSet& tables = sets_[set];
+    static const char* const alphabets[3] = {"LITLEN", "DIST", "CLEN"};
+    for (int a = 0; a < 3 && !block.abort; a++)
+      if (block.limit_seen[a] != block.limit_expected[a])
+        fail(where + ": " + alphabets[a] + " length limit took " + std::to_string(block.limit_seen[a]) +
+             " cycles, expected " + std::to_string(block.limit_expected[a]));
     if (!block.abort) {
       int btype = top_->enc_desc_btype;
       if (btype != block.plan.btype) {
@@ -924,6 +1061,9 @@ static void plan_blocks(std::vector<Block>& blocks) {
     block.model_agrees = ll == spec_lengths(block.litlen, 15) && dl == spec_lengths(block.dist, 15);
     std::vector<uint32_t> clen = clen_counts(ll, dl);
     block.model_agrees = block.model_agrees && dfl::code_lengths(clen, 7) == spec_lengths(clen, 7);
+    block.limit_expected[0] = limit_cycles(block.litlen, 15);
+    block.limit_expected[1] = limit_cycles(block.dist, 15);
+    block.limit_expected[2] = limit_cycles(clen, 7);
   }
 }
 
@@ -975,9 +1115,12 @@ int main(int argc, char** argv) {
         printf("  %-14s bytes %5u type %d depth litlen %d dist %d final %d\n", block.kind.c_str(),
                block.bytes, block.plan.btype, tree_depth(block.litlen), tree_depth(block.dist),
                block.final_blk);
+  // A distance tree deeper than 15 needs a count total of F(18) = 2584 or
+  // more, at least 3 bytes a piece, so a small build has no such block.
+  bool dist_can_pass = kBlockBytes >= 3 * 2584;
   int missing = 0;
-  for (int count : {types[0], types[1], types[2], aborts, deep_litlen, deep_dist, deep_clen, no_dist,
-                    single, bit_position})
+  for (int count : {types[0], types[1], types[2], aborts, deep_litlen, dist_can_pass ? deep_dist : 1,
+                    deep_clen, no_dist, single, bit_position})
     missing += count == 0;
   if (missing) printf("FAIL %d coverage items have no block\n", missing);
 

@@ -38,8 +38,15 @@ module tb_dfl_tree
     output logic [ HDR_ADDR_W:0] enc_desc_hdr_count,
 
     input logic enc_tree_set_free,
-    input logic enc_tree_set_free_id
+    input logic enc_tree_set_free_id,
+
+    // Length-limit phase of each code builder
+    output logic lit_limit,
+    output logic dist_limit,
+    output logic clen_limit
 );
+
+  localparam logic [2:0] PH_FIX = 3'd5;
 
   blk_desc_t                              blk_tree_desc;
   enc_desc_t                              tree_enc_desc;
@@ -81,6 +88,10 @@ module tb_dfl_tree
       .enc_tree_set_free    (enc_tree_set_free),
       .enc_tree_set_free_id (enc_tree_set_free_id)
   );
+
+  assign lit_limit  = 3'(u_tree.u_lit.phase_q) == PH_FIX;
+  assign dist_limit = 3'(u_tree.u_dist.phase_q) == PH_FIX;
+  assign clen_limit = 3'(u_tree.u_clen.u_build.phase_q) == PH_FIX;
 
   // Struct unpacking
   assign tree_enc_wr_table  = tree_enc_wr_table_e;
