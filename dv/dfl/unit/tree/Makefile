@@ -43,11 +43,11 @@ VFLAGS    := --cc --exe --build -j $(JOBS) --assert --top-module tb_dfl_tree \
 # Targets
 # ============================================================================
 
-.PHONY: test clean run-default
+.PHONY: test clean run-default run-min limit-bound
 
-test: run-default
+test: run-default run-min limit-bound
 
-run-default: run-%: $(BUILD_DIR)/%/Vtb_dfl_tree
+run-default run-min: run-%: $(BUILD_DIR)/%/Vtb_dfl_tree
 	$< +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +known=$(REPO)/doc/known_issues.rst
 
 $(BUILD_DIR)/%/Vtb_dfl_tree: $(CPP_SRCS) $(HERE)/tb_dfl_tree.sv $(wildcard $(RTL)/dfl/tree/*.sv) \
@@ -56,6 +56,11 @@ $(BUILD_DIR)/%/Vtb_dfl_tree: $(CPP_SRCS) $(HERE)/tb_dfl_tree.sv $(wildcard $(RTL
 	$(VERILATE) $(VFLAGS) \
 	  -CFLAGS "-O2 -std=c++17 $(INCLUDES) $(call BUILD_DEFS,$*)" -LDFLAGS -lz \
 	  --Mdir $(BUILD_DIR)/$* -o Vtb_dfl_tree $(call RTL_FILES,$*) $(CPP_SRCS)
+
+# Length-limit cycles over every depth profile of the code-length alphabet,
+# and the overflow bounds of the larger alphabets
+limit-bound:
+	python3 $(HERE)/limit_bound.py
 
 clean:
 	rm -rf $(BUILD_DIR)
