@@ -540,8 +540,9 @@ take and settle   3                descriptor taken, buffer named, counts settle
 scan              286 + 3          counts read, leaves sorted, fixed size summed
 merge             285              two-queue merge, one node per cycle
 depth pass        up to 86         leaf counts per depth, four nodes per cycle
-length limit      up to 45         one step per cycle, the steps at LIMIT - 1 and
+length limit      up to 138        one step per cycle, the steps at LIMIT - 1 and
                                    those that follow a step at LIMIT - 2 together
+                                   (section 6.3)
 codes             15               first code and rank bound of each length
 walk              316 + 6          LITLEN and DIST entries, run-length coding,
                                    dynamic data size
@@ -577,8 +578,8 @@ The length limit of the specification then runs one step per cycle. While
 the deepest length below the limit is LIMIT - 1, every step uses that same
 length, so those steps are taken in one cycle. A step at LIMIT - 2 leaves two
 leaves at LIMIT - 1, and the up to two steps that follow there are taken in
-the same cycle. The result is the same as one step at a time. For count sets
-that fit in a block the limit takes at most about 45 cycles.
+the same cycle. The result is the same as one step at a time. Section 6.3
+bounds the number of cycles.
 
 From the length counts the builder forms the first canonical code of each
 length and, for each length k, the number of ranks that get a length of k or
@@ -591,7 +592,85 @@ The walk presents every symbol of an alphabet in ascending order. Three
 cycles later the builder returns its length and its code, bit-reversed for
 LSB-first packing, and advances the next code of that length.
 
-6.3 Run-length coding
+6.3 Length-limit bound
+----------------------
+
+The cycles of the length limit follow from the count total of an alphabet.
+The depth of the tree is bounded first. In a Huffman tree no node is lighter
+than a deeper one, so the sibling of each ancestor of a node weighs at least
+as much as the ancestor's child on the path. The weights along the path then
+grow at least as fast as the Fibonacci numbers (F(1) = F(2) = 1), and a node
+of weight w at depth d needs a count total of at least F(d + 1) w + F(d). A
+leaf at depth D thus needs a total of F(D + 2) or more. The count totals of
+one block and the depths they allow are given in the following table.
+
+==============  ====================================  =========  =========
+Alphabet        Count total at most                   Depth,     Depth,
+                                                      16 KiB     4 KiB
+==============  ====================================  =========  =========
+literal/length  block bytes + 1 (end of block)        19         16
+distance        match pieces: one match per window    15         12
+                of 8 bytes, and each further piece
+                covers 258 bytes (2,112 and 528)
+code-length     HLIT + HDIST = 316                    11         11
+==============  ====================================  =========  =========
+
+The distance alphabet therefore never passes its limit in the engine. Its
+builder also ends long before the literal/length builder, which it runs
+beside.
+
+The cycles are then bounded by the overflow (the nodes deeper than LIMIT).
+The specification takes overflow / 2 steps. After the first cycle, no cycle
+works at LIMIT - 1 alone, because a cycle at LIMIT - 2 consumes the two
+leaves it makes there. A step at LIMIT - 3 or above is followed by steps at
+the next length for both leaves it makes, so those steps form binary trees
+whose ends are steps at LIMIT - 2, each of which takes three steps of the
+specification in one cycle. Only the last such tree can be cut short, by at
+most one branch per length. This gives at most overflow / 4 + (LIMIT + 3) / 2
+cycles, the last cycle included, which is 9 above overflow / 4 for the
+limit 15 and 5 for the limit 7. Note that the cycles depend only on the
+depth profile of the tree (the leaves at each depth), because the length
+counts and the overflow do, whatever the symbol order.
+
+The overflow is bounded as follows. Each node at depth LIMIT + 1 heads a
+subtree of l leaves and 2l - 1 nodes, and weighs at least l. At 16 KiB such a
+node weighs at most 9 by the Fibonacci bound, so the overflow is at most 17m
+for m such nodes. At least 16 - log2(m) leaves lie above them, one beside each
+ancestor that does not branch on the path with the fewest branches, so the
+subtrees hold at most 270 + log2(m) of the 286 symbols and the overflow is at
+most 540 + 2 log2(m) - m. Together these give an overflow of at most 518. For
+the smaller cases a search over the heads and their ancestors keeps, for each
+overflow, the least weight, larger child weight and leaf count that a node at
+each depth can have, and drops states whose Fibonacci bound passes the count
+total. For the code-length alphabet every depth profile of 2 to 19 leaves
+(13,675 of them) is enumerated whose weights, taken as small as the Huffman
+order allows, stay within 316, and the limit is run on each. The results are
+listed in the following table.
+
+======================  ========  =======  ===========  ================================
+Alphabet, block         Overflow  Cycles   Most cycles  Shown by
+                        at most   at most  reached
+======================  ========  =======  ===========  ================================
+code-length             22        6        6            every depth profile
+literal/length, 4 KiB   24        15       4            overflow search, testbench block
+literal/length, 16 KiB  518       138      78           argument above, testbench block
+======================  ========  =======  ===========  ================================
+
+The enumeration and the search (``make -C dv/dfl/unit/tree limit-bound``) take
+about one second. They cover depth profiles and weight floors, not count sets,
+so they may include profiles that no count set reaches, which only loosens the
+bound. The worst code-length profile is reached by the counts 1 (13 symbols),
+9, 14, 23, 37, 60 and 97 (total 253). The search is not run at 16 KiB, where
+its states grow too fast, so the literal/length bound there rests on the
+looser argument. The unit testbench (``make -C dv/dfl/unit/tree test``) builds
+its ``limit_litlen`` block at each build's block size from counts of 1 under a
+chain of counts, each the least that keeps the chain, and takes the flat and
+chain sizes with the most limit cycles. At 16 KiB this is 217 flat symbols
+under a chain of 9 (count total 16,375, overflow 306, 78 cycles), and at 4 KiB
+19 under 11 (3,947, overflow 6, 4 cycles). Its codes match the model, and the
+block takes 1,413 cycles at 16 KiB.
+
+6.4 Run-length coding
 ---------------------
 
 The run-length coder takes the lengths of the first HLIT literal/length
@@ -609,7 +688,7 @@ symbols feeds the lengths to the coder again, and each symbol that leaves
 the queue is written as its HEADER entry. The second walk writes no LITLEN or
 DIST entry.
 
-6.4 Tables and descriptor
+6.5 Tables and descriptor
 -------------------------
 
 The table write port is registered and carries one entry per cycle. The
@@ -641,14 +720,18 @@ The decisions that the specification leaves to the unit are these.
 - An abort descriptor carries BTYPE 0 and ``hdr_count`` zero, and its
   other fields are those of the block descriptor.
 
-6.5 Latency and throughput
+6.6 Latency and throughput
 --------------------------
 
-The builder finishes a block within 1,536 cycles of taking its descriptor.
-The worst case is a dynamic block with all 316 symbols used and the longest
-length limit, about 1,440 cycles by the step counts above. The unit
+The builder must finish a block within 1,536 cycles of taking its
+descriptor. The step counts of section 6.1 add up to 1,435 cycles without
+the length limit, which leaves 101 cycles for it. By these counts the budget
+holds at 4 KiB, where the limit takes at most 15 cycles, but it is not shown
+at 16 KiB, where the bound of section 6.3 is 138 cycles and the most found
+is 78. The budget assertion checks every block in simulation. The unit
 testbench (``make -C dv/dfl/unit/tree test``) measures its worst block at
-1,409 cycles and the mean at 1,108. A fixed or stored block whose counts
+1,413 cycles (``limit_litlen``) and the mean at 1,110 at 16 KiB, and 1,390
+and 1,092 at 4 KiB. A fixed or stored block whose counts
 hold few symbols still scans and walks every symbol, about 1,000 cycles. A
 wait for a busy table set adds to these figures. One block is in the unit at
 a time, and the next descriptor is taken in the cycle after the encoder
@@ -657,7 +740,7 @@ takes the offer.
 Most of the registers are in the literal/length builder's shift arrays
 (leaves, nodes, stack and ranks, about 12,900 bits).
 
-6.6 Checks
+6.7 Checks
 ----------
 
 The checker modules bound into the unit check the handshakes, that tables

@@ -208,10 +208,14 @@ so far are listed in the following table.
        pipeline. The matcher then takes about 7.5 bytes per cycle on text.
        The encoder sets the compress rate on text, so the target is met.
    * - Tree builder bound
-     - The worst case of 1,536 cycles per block rests on a random search of
-       the length-limit step (at most about 45 cycles found) and on an
-       assertion in every simulation, not on a proof. The worst block seen
-       takes 1,409 cycles (``make -C dv/dfl/unit/tree test``).
+     - The budget of 1,536 cycles per block is shown for 4 KiB blocks and
+       for the code-length alphabet (microarchitecture section 6.3), but not
+       for the literal/length alphabet of a 16 KiB block. There the length
+       limit is bounded at 138 cycles, more than the 101 that the other steps
+       leave, while the most found is 78 cycles and the worst block takes
+       1,413 cycles (``make -C dv/dfl/unit/tree test``). The overflow search
+       that closes the smaller cases is not run at 16 KiB, because its states
+       grow too fast. The budget assertion checks every simulated block.
    * - Unit size
      - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
        about 108,000 and ade_dfl_tree about 87,000, above the size that is
