@@ -404,12 +404,15 @@ following table (layout estimate and netlist as written, in ps).
 Target                                             Estimate  Netlist
 =================================================  ========  =======
 ``make synth BLOCK=dfl UNIT=ade_dfl_match_parse``  +4.5      +62.0
-``make synth BLOCK=dfl UNIT=ade_dfl_match``        +3.7      -613.7
+``make synth BLOCK=dfl UNIT=ade_dfl_match``        +6.5      -543.5
 =================================================  ========  =======
 
-The unit's worst estimated path is the 8-byte step of the shared CRC-32
-module. Its worst netlist path is the read of the table valid flops, whose
-index fans out to 2^(HASH_LOG-3) selects per bank before buffering.
+The unit's worst estimated path runs from the parse's continuation ring to
+the read enable of a history bank. Its worst netlist path is the read of the
+table valid flops, whose index fans out to 2^(HASH_LOG-3) selects per bank
+before buffering. Synthesis trades spare time for area, so a small
+estimated slack does not mark a long path. By the guess in the synthesis
+log, a build of the unit for speed would leave about 870 ps.
 
 5 Block Buffer
 ==============
@@ -1133,9 +1136,18 @@ the pipeline holds:
    without a byte.
 
 The output queue holds four beats. A sent beat is registered and then enters
-the CRC-32 step (``ade_dfl_crc``) in the next cycle, because the eight byte
-steps take most of a cycle. ``copy_ctl_done`` is pulsed two cycles after the
-last beat is sent, with the status, the count of sent bytes and the CRC.
+the CRC-32 step (``ade_dfl_crc``) in the next cycle. ``copy_ctl_done`` is
+pulsed two cycles after the last beat is sent, with the status, the count of
+sent bytes and the CRC.
+
+The CRC-32 step, which the matcher shares, takes up to eight bytes per cycle
+without a chain of byte steps. The running value is XORed into the first
+four bytes of the beat, and the beat's bytes are moved to the end of an
+eight-byte block behind zero bytes, which leave a zero value unchanged. One
+fixed XOR matrix of the 64 block bits then gives the new value for every
+byte count, and for a count below four the value bits not yet consumed are
+shifted in beside it. The loop through the CRC register is then one XOR
+tree of at most 64 inputs per bit, behind the byte shift.
 
 9.5 Performance
 ---------------

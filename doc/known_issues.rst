@@ -187,14 +187,18 @@ so far are listed in the following table.
    * - Netlist slack before repair
      - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
        every unit and the top (+114.4 ps), but the netlist as written has
-       negative slack (the top -1,255.8 ps, ade_dfl_copy -1,090.2 ps,
-       ade_dfl_match -613.7 ps) on high-fanout nets that synthesis leaves to
+       negative slack (the top -1,255.8 ps, ade_dfl_copy -1,027.3 ps,
+       ade_dfl_match -543.5 ps) on high-fanout nets that synthesis leaves to
        layout buffering.
    * - Thin synthesis margins
-     - ade_dfl_match meets the clock by 3.7 ps and its parse loop alone by
+     - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
        4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
-       ade_dfl_copy by 16.9 ps. The worst paths of the matcher and the copy
-       engine run through the CRC-32 step.
+       ade_dfl_copy by 10.2 ps, short of an aim of 50 ps. Synthesis trades
+       spare time for area, and by its own guess builds of the matcher and
+       the copy engine for speed would leave about 870 ps and 1,120 ps. The
+       worst estimated paths run from the parse's continuation ring to a
+       history bank read enable and from the copy engine's token queue to
+       its accepted byte count.
    * - Literal-only blocks
      - A block that holds only literals and is sent dynamic takes a cycle
        per four literals in the encoder, so 64 KiB of such data compresses at

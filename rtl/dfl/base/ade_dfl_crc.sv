@@ -17,7 +17,7 @@ module ade_dfl_crc (
   localparam logic [31:0] POLY = 32'hEDB8_8320;
 
   // ==========================================================================
-  // Byte steps
+  // Eight-byte matrix
   // ==========================================================================
 
   function automatic logic [31:0] crc_byte(logic [31:0] state, logic [7:0] value);
@@ -29,37 +29,64 @@ module ade_dfl_crc (
     return next;
   endfunction
 
-  // A clear in the same cycle as data starts the new value with that data.
+  // Row j holds the data bits that reach bit j of the CRC of eight bytes
+  // taken from a zero state.
+  function automatic logic [31:0][63:0] crc_rows();
+    logic [31:0][63:0] rows;
+    logic [63:0]       unit;
+    logic [31:0]       column;
+    rows = '0;
+    for (int in_bit = 0; in_bit < 64; in_bit++) begin
+      unit   = 64'd1 << in_bit;
+      column = '0;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        column = crc_byte(column, unit[8*byte_index+:8]);
+      end
+      for (int out_bit = 0; out_bit < 32; out_bit++) rows[out_bit][in_bit] = column[out_bit];
+    end
+    return rows;
+  endfunction
+
+  localparam logic [31:0][63:0] ROWS = crc_rows();
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+
+  // The state is folded into the first four data bytes, and the bytes are
+  // moved to the end of an eight-byte block behind zero bytes, which leave
+  // a zero state unchanged. One fixed XOR matrix then serves every count,
+  // so the loop through the state is a balanced tree and not a byte chain.
+  // State bits past a short count shift on unchanged.
   logic [31:0] state_q;
-  logic [31:0] step[9];
+  logic [31:0] start;
+  logic [ 3:0] bytes;
+  logic [63:0] block;
+  logic [31:0] product;
+  logic [31:0] update;
+  logic [31:0] state_d;
+
+  // A clear in the same cycle as data starts the new value with that data.
+  assign start = clear ? '1 : state_q;
+  assign bytes = (count > 4'd8) ? 4'd8 : count;
+  assign block = (data ^ {32'd0, start}) << (7'd64 - {bytes, 3'b000});
 
   always_comb begin
-    step[0] = clear ? '1 : state_q;
-    for (int byte_index = 0; byte_index < 8; byte_index++) begin
-      step[byte_index+1] = crc_byte(step[byte_index], data[8*byte_index+:8]);
+    for (int out_bit = 0; out_bit < 32; out_bit++) begin
+      product[out_bit] = ^(block & ROWS[out_bit]);
     end
   end
+
+  assign update = product ^ (start >> {bytes, 3'b000});
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  logic [31:0] state_d;
-
   always_comb begin
     state_d = state_q;
     if (valid) begin
-      case (count)
-        4'd0:    state_d = step[0];
-        4'd1:    state_d = step[1];
-        4'd2:    state_d = step[2];
-        4'd3:    state_d = step[3];
-        4'd4:    state_d = step[4];
-        4'd5:    state_d = step[5];
-        4'd6:    state_d = step[6];
-        4'd7:    state_d = step[7];
-        default: state_d = step[8];
-      endcase
+      state_d = update;
     end else if (clear) begin
       state_d = '1;
     end
