@@ -186,8 +186,8 @@ so far are listed in the following table.
        run. It passed once on the current design.
    * - Netlist slack before repair
      - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
-       every unit and the top (+114.4 ps), but the netlist as written has
-       negative slack (the top -1,255.8 ps, ade_dfl_copy -1,027.3 ps,
+       every unit and the top (+67.9 ps), but the netlist as written has
+       negative slack (the top -1,217.8 ps, ade_dfl_copy -1,027.3 ps,
        ade_dfl_match -543.5 ps) on high-fanout nets that synthesis leaves to
        layout buffering.
    * - Thin synthesis margins
