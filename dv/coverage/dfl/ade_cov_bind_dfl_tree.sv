@@ -2,7 +2,7 @@
 // ade_cov_bind_dfl_tree.sv : coverage hooks in the tree builder
 // ============================================================================
 
-bind ade_dfl_tree ade_dfl_tree_cover #(.SIZE_W(SIZE_W)) u_cover (
+bind ade_dfl_tree_seq ade_dfl_tree_cover #(.SIZE_W(SIZE_W)) u_cover (
     .choose(state_q == S_CHOOSE),
     .*
 );
