@@ -137,8 +137,8 @@ DFL_UNIT_BENCHES ?= tree dec
 DFL_PARALLEL     ?= $(if $(filter 1 2 3,$(JOBS)),1,4)
 
 # The compress job of 2^24 - 1 bytes is the only test that reaches
-# df05_output_past_24_bits, and it takes about ten minutes under coverage, so
-# it runs with the long group only when DFL_LONG is 1.
+# df05_output_past_24_bits, and it takes about ten minutes of processor time
+# under coverage, so it runs with the long group only when DFL_LONG is 1.
 DFL_LONG          ?= 0
 comma             := ,
 DFL_GROUP_default := short$(if $(filter 1,$(DFL_LONG)),$(comma)long)

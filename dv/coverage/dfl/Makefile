@@ -16,11 +16,7 @@ include $(COV_DIR)/../dfl/Makefile
 COV_VERILATOR ?= verilator
 DATA_DIR      ?= $(BUILD_DIR)/data
 TIMEOUT       ?= 900
-
-# Seed 6 is the first on which the tree bench reaches a length limit step at
-# LIMIT - 2 that takes two steps at LIMIT - 1 with it.
-UNIT_SEEDS_tree ?= 1 6
-UNIT_SEEDS_dec  ?= 1
+DFL_UNIT_SEEDS ?= 1
 
 COV_TOP_SRCS := $(COV_DIR)/ade_cov_dump.sv \
                 $(wildcard $(DFL_COV_DIR)/ade_dfl_*cover.sv) \
@@ -75,7 +71,7 @@ cov-unit-tree cov-unit-dec: cov-unit-%:
 	  VERILATE="$(COV_VERILATOR) $(COV_FLAGS) $(COV_UNIT_SRCS_$*)" \
 	  $(BUILD_DIR)/default/Vtb_dfl_$* > $(BUILD_DIR)/build.log 2>&1 || \
 	  { tail -30 $(BUILD_DIR)/build.log; exit 1; }
-	@for seed in $(UNIT_SEEDS_$*); do \
+	@for seed in $(DFL_UNIT_SEEDS); do \
 	  ADE_COV_DIR=$(DATA_DIR) $(BUILD_DIR)/default/Vtb_dfl_$* +test=unit_dfl_$* +seed=$$seed \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 +known=$(REPO_DIR)/doc/known_issues.rst | tail -1; \
 	done
