@@ -423,7 +423,8 @@ static Counts flat_chain_counts(int flat, int chain) {
   std::deque<uint32_t> leaves(flat, 1), nodes;
   uint32_t larger = 1;
   auto take = [&]() {
-    std::deque<uint32_t>& from = !leaves.empty() && (nodes.empty() || leaves.front() <= nodes.front()) ? leaves : nodes;
+    bool use_leaf = !leaves.empty() && (nodes.empty() || leaves.front() <= nodes.front());
+    std::deque<uint32_t>& from = use_leaf ? leaves : nodes;
     uint32_t value = from.front();
     from.pop_front();
     return value;

@@ -89,9 +89,9 @@ module tb_dfl_tree
       .enc_tree_set_free_id (enc_tree_set_free_id)
   );
 
-  assign lit_limit  = 3'(u_tree.u_lit.phase_q) == PH_FIX;
-  assign dist_limit = 3'(u_tree.u_dist.phase_q) == PH_FIX;
-  assign clen_limit = 3'(u_tree.u_clen.u_build.phase_q) == PH_FIX;
+  assign lit_limit          = 3'(u_tree.u_lit.phase_q) == PH_FIX;
+  assign dist_limit         = 3'(u_tree.u_dist.phase_q) == PH_FIX;
+  assign clen_limit         = 3'(u_tree.u_clen.u_build.phase_q) == PH_FIX;
 
   // Struct unpacking
   assign tree_enc_wr_table  = tree_enc_wr_table_e;
