@@ -190,6 +190,16 @@ so far are listed in the following table.
        the plan names (output limit and history reads) and the layout were
        not run for it. Its only proof in ``make formal`` is the job
        conservation of the control unit.
+   * - Proof helpers without a simulation twin
+     - The job conservation proof of the control unit (``formal/dfl_ctl``)
+       also asserts, to close the induction, that each flop FIFO of the
+       unit keeps its write pointer at the read pointer plus its count, that
+       each result queue holds the reports of started jobs not yet paired,
+       and that each completion push reaches the push port of its direction.
+       ``ade_dfl_ctl_chk`` checks the reports through its own counters and
+       has no assertion on the FIFO pointers or the push wiring, because
+       the checker binds only to the ports and signals of ``ade_dfl_ctl``
+       and the RAM form of ``ade_fifo`` does not keep that pointer relation.
    * - Longest compress job outside CI
      - ``dfl_df05_max_job`` (DF-05) compresses 2^24 - 1 random bytes in
        about 2.6 million cycles, about 13 minutes in the simulator, so it is
