@@ -348,4 +348,4 @@ equiv-rtl:
 .PHONY: coverage
 
 coverage:
-	$(MAKE) -C dv/coverage
+	$(MAKE) -C dv/coverage COV_BLOCKS="$(BLOCK_LIST)"
