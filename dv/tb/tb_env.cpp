@@ -575,7 +575,7 @@ void Env::beat_of(const ade::Packet& packet, size_t beat, uint64_t& data, uint8_
 }
 
 void Env::drive_in_stream(InStream& stream, bool is_seal) {
-  bool held = is_seal && hold_seal_in;
+  bool held = is_seal ? hold_seal_in : hold_open_in;
   if (!stream.holding && !held && !stream.packets.empty() && stream.beat == 0) {
     if (stream.gap < 0) stream.gap = packet_gap_max > 0 ? static_cast<int>(rng_() % (packet_gap_max + 1)) : 0;
     if (stream.gap > 0) {

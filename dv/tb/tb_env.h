@@ -102,6 +102,7 @@ class Env {
   bool check_independent = true;
   bool poll_completions = true;
   bool hold_seal_in = false;
+  bool hold_open_in = false;
   int packet_gap_max = 0;  // idle cycles drawn before the first beat of each input packet
   bool hold_jobs = false;
   bool hold_keys = false;

@@ -457,4 +457,160 @@ TB_TEST(irq_w1c_push_set) {
   finish(env);
 }
 
+// ============================================================================
+// Both directions pushing in one cycle
+// ============================================================================
+
+namespace {
+
+// A seal and an open whose completions are pushed in one cycle
+struct Pair {
+  int seal = -1;
+  int open = -1;
+  uint64_t push = 0;
+};
+
+// The open input is held and offered from the cycle that puts its push on
+// the seal push. The access is offered at push + from_push.
+bool run_pair(Env& env, const std::function<int()> submit[2], const JobTiming timing[2],
+              const std::shared_ptr<TimedAccess>& access, long from_push, Pair& pair) {
+  env.run_until([&env] { return env.axi_idle(); }, 1000);
+  env.hold_open_in = true;
+  pair.open = submit[ade::kOpen]();
+  pair.seal = submit[ade::kSeal]();
+  const int seal = pair.seal;
+  const int open = pair.open;
+  if (!env.run_until([&env, seal] { return env.first_in_cycle.count(seal) != 0; }, 100000)) {
+    env.fail("job %d took no input", seal);
+    return false;
+  }
+  pair.push = env.first_in_cycle[seal] + static_cast<uint64_t>(timing[ade::kSeal].push);
+  const uint64_t release = pair.push - static_cast<uint64_t>(timing[ade::kOpen].push);
+  access->offer_cycle = pair.push + static_cast<uint64_t>(from_push);
+  if (release <= env.cycle() + 2 || access->offer_cycle <= env.cycle() + 1) {
+    env.fail("test error: the open input or the access is planned for a cycle already past");
+    return false;
+  }
+
+  watch(env, access);
+  const bool finished = env.run_until(
+      [&env, access, release, seal, open] {
+        if (env.cycle() + 2 == release) env.hold_open_in = false;
+        if (!sent(env, seal) || !sent(env, open) || !access->done) return false;
+        const uint64_t end = std::max({env.last_out_cycle[seal], env.last_out_cycle[open], access->offer_cycle});
+        return env.cycle() >= end + kTail;
+      },
+      200000);
+  unwatch(env);
+  env.hold_open_in = false;
+  if (!finished) {
+    env.fail("jobs %d and %d or the timed access did not finish", seal, open);
+    return false;
+  }
+
+  if (env.first_in_cycle[open] != release) {
+    env.fail("open job %d: first input beat %s cycles from the planned one", open,
+             cycles_from(env.first_in_cycle[open], release).c_str());
+  }
+  const uint64_t seal_push = push_cycle(env, seal, *access, timing[ade::kSeal]);
+  const uint64_t open_push = calibrated_push(env, open, timing[ade::kOpen]);
+  if (seal_push != pair.push || open_push != pair.push) {
+    env.fail("the pushes fell %s and %s cycles from the planned cycle", cycles_from(seal_push, pair.push).c_str(),
+             cycles_from(open_push, pair.push).c_str());
+  }
+  return true;
+}
+
+int head_op(Env& env) { return static_cast<int>((env.reg_read(kRegCpl0) >> 1) & 1); }
+
+}  // namespace
+
+// Both directions push in one cycle, seal first, into an empty queue while
+// CPL1 is read. A read up to that cycle pops nothing and leaves both entries.
+// A later one pops the seal entry. A clear of CPL that takes effect in that
+// cycle leaves the bit set.
+TB_TEST(cpl_pop_push_both) {
+  quiet_block(env);
+  const std::vector<uint8_t> input = ade::corpus_text(88, 1000);
+  const std::vector<uint8_t> plain = ade::corpus_text(89, 200);
+  const int sealed = env.seal(kContext, plain, 0);
+  if (!wait_entries(env, sealed, 1)) return;
+  drain(env, 1);
+  const std::vector<uint8_t> record = env.sealed_records[sealed];
+  const std::function<int()> submit[2] = {[&env, &input] { return env.seal(kContext, input, 0); },
+                                          [&env, &record] { return env.open(kContext, record); }};
+  JobTiming timing[2];
+  uint32_t length[2] = {};
+  for (int op = 0; op < 2; ++op) {
+    timing[op] = calibrate(env, submit[op]);
+    length[op] = drain(env, 1) & 0xffff;
+  }
+  if (env.errors()) return;
+
+  bool hit = false;
+  for (int offset = -2; offset <= 2 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto read = std::make_shared<TimedAccess>();
+    read->address = kRegCpl1;
+    Pair pair;
+    if (!run_pair(env, submit, timing, read, offset, pair)) return;
+    const long at = static_cast<long>(read->ar_cycle) - static_cast<long>(pair.push);
+    const uint32_t count = cpl_count(env);
+    const int op = head_op(env);
+    std::printf("two pushes into an empty queue: CPL1 read %+ld cycles from them returns 0x%08x, CPL_COUNT %u and "
+                "head %s after\n",
+                at, read->read_value, count, op == ade::kSeal ? "seal" : "open");
+    if (at <= 0) {
+      if (count != 2 || op != ade::kSeal) {
+        env.fail("CPL1 read %+ld cycles from two pushes: CPL_COUNT %u, head op %d, expected 2 and seal", at, count, op);
+      }
+      drain(env, count);
+    } else {
+      if ((read->read_value & 0xffff) != length[ade::kSeal] || count != 1 || op != ade::kOpen) {
+        env.fail("CPL1 read %+ld cycles after two pushes: 0x%08x, CPL_COUNT %u, head op %d, expected LEN %u, 1 and "
+                 "open",
+                 at, read->read_value, count, op, length[ade::kSeal]);
+      }
+      env.take_completion(ok_word0(pair.seal, ade::kSeal), read->read_value);
+      drain(env, 1);
+    }
+    hit = hit || at == 0;
+  }
+  if (!hit) env.fail("no CPL1 read landed in the cycle of the two pushes");
+
+  // Both entries count from the cycle after the pushes
+  for (int offset = 0; offset <= 1 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto read = std::make_shared<TimedAccess>();
+    read->address = kRegStatus;
+    Pair pair;
+    if (!run_pair(env, submit, timing, read, offset, pair)) return;
+    const long at = static_cast<long>(read->ar_cycle) - static_cast<long>(pair.push);
+    const uint32_t count = (read->read_value >> 8) & 0x1f;
+    std::printf("two pushes: STATUS read %+ld cycles from them gives CPL_COUNT %u\n", at, count);
+    if (count != (at <= 0 ? 0u : 2u)) env.fail("STATUS read %+ld cycles from two pushes: CPL_COUNT %u", at, count);
+    if (at != offset) env.fail("STATUS read aimed %+d cycles from two pushes landed at %+ld", offset, at);
+    drain(env, 2);
+  }
+
+  for (int offset = -1; offset <= 1 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto clear = std::make_shared<TimedAccess>();
+    clear->write = true;
+    clear->address = kRegIrqStatus;
+    clear->data = kIrqCpl;
+    Pair pair;
+    if (!run_pair(env, submit, timing, clear, offset - 1, pair)) return;
+    const long at = static_cast<long>(clear->effect_cycle()) - static_cast<long>(pair.push);
+    const uint32_t status = env.reg_read(kRegIrqStatus);
+    std::printf("two pushes: CPL clear %+ld cycles from them leaves IRQ_STATUS 0x%x\n", at, status);
+    if ((status & kIrqCpl) != (at <= 0 ? kIrqCpl : 0)) {
+      env.fail("CPL clear %+ld cycles from two pushes leaves IRQ_STATUS 0x%x", at, status);
+    }
+    if (at != offset) env.fail("clear aimed %+d cycles from two pushes took effect at %+ld", offset, at);
+    drain(env, 2);
+  }
+  finish(env);
+}
+
 }  // namespace tb

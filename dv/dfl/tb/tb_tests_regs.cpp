@@ -456,4 +456,162 @@ TB_TEST(dfl_irq_w1c_push_set) {
   finish(env);
 }
 
+
+// ============================================================================
+// Both directions pushing in one cycle
+// ============================================================================
+
+namespace {
+
+// A compress and a decompress job whose completions are pushed in one cycle
+struct Pair {
+  int compress = -1;
+  int decompress = -1;
+  uint64_t push = 0;
+};
+
+// The decompress input is held and offered from the cycle that puts its push
+// on the compress push. The access is offered at push + from_push.
+bool run_pair(Env& env, const std::function<int()> submit[2], const JobTiming timing[2],
+              const std::shared_ptr<TimedAccess>& access, long from_push, Pair& pair) {
+  env.run_until([&env] { return env.axi_idle(); }, 1000);
+  env.in_valid_probability[kDecompress] = 0.0;
+  pair.decompress = submit[kDecompress]();
+  pair.compress = submit[kCompress]();
+  const int compress = pair.compress;
+  const int decompress = pair.decompress;
+  if (!env.run_until([&env, compress] { return env.job(compress).first_in_cycle != 0; }, 100000)) {
+    env.fail("job %d took no input", compress);
+    return false;
+  }
+  pair.push = env.job(compress).first_in_cycle + static_cast<uint64_t>(timing[kCompress].push);
+  const uint64_t release = pair.push - static_cast<uint64_t>(timing[kDecompress].push);
+  access->offer_cycle = pair.push + static_cast<uint64_t>(from_push);
+  if (release <= env.cycle() + 2 || access->offer_cycle <= env.cycle() + 1) {
+    env.fail("test error: the decompress input or the access is planned for a cycle already past");
+    return false;
+  }
+
+  watch(env, access);
+  const bool finished = env.run_until(
+      [&env, access, release, compress, decompress] {
+        if (env.cycle() + 2 == release) env.in_valid_probability[kDecompress] = 1.0;
+        const JobRecord& first = env.job(compress);
+        const JobRecord& second = env.job(decompress);
+        if (!first.out_done || !second.out_done || !access->done) return false;
+        return env.cycle() >= std::max({first.last_out_cycle, second.last_out_cycle, access->offer_cycle}) + kTail;
+      },
+      200000);
+  unwatch(env);
+  env.in_valid_probability[kDecompress] = 1.0;
+  if (!finished) {
+    env.fail("jobs %d and %d or the timed access did not finish", compress, decompress);
+    return false;
+  }
+
+  if (env.job(decompress).first_in_cycle != release) {
+    env.fail("decompress job %d: first input beat %s cycles from the planned one", decompress,
+             cycles_from(env.job(decompress).first_in_cycle, release).c_str());
+  }
+  const uint64_t compress_push = push_cycle(env, compress, *access, timing[kCompress]);
+  const uint64_t decompress_push = calibrated_push(env, decompress, timing[kDecompress]);
+  if (compress_push != pair.push || decompress_push != pair.push) {
+    env.fail("the pushes fell %s and %s cycles from the planned cycle", cycles_from(compress_push, pair.push).c_str(),
+             cycles_from(decompress_push, pair.push).c_str());
+  }
+  return true;
+}
+
+int head_op(Env& env) { return static_cast<int>((env.reg_read(kRegCpl0) >> 1) & 1); }
+
+}  // namespace
+
+// Both directions push in one cycle, compress first, into an empty queue
+// while CPL3 is read. A read up to that cycle pops nothing and leaves both
+// entries. A later one pops the compress entry. A clear of CPL that takes
+// effect in that cycle leaves the bit set.
+TB_TEST(dfl_cpl_pop_push_both) {
+  quiet_block(env);
+  const std::vector<uint8_t> input = text_bytes(77, 600);
+  const std::vector<uint8_t> plain = text_bytes(78, 600);
+  const std::vector<uint8_t> stream = zlib_deflate(plain, 6);
+  const std::function<int()> submit[2] = {
+      [&env, &input] { return env.compress(input); },
+      [&env, &stream, &plain] { return env.decompress(stream, static_cast<uint32_t>(plain.size())); }};
+  JobTiming timing[2];
+  for (int op = 0; op < 2; ++op) {
+    timing[op] = calibrate(env, submit[op]);
+    drain(env, 1);
+  }
+  if (env.errors()) return;
+
+  bool hit = false;
+  for (int offset = -2; offset <= 2 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto read = std::make_shared<TimedAccess>();
+    read->address = kRegCpl3;
+    Pair pair;
+    if (!run_pair(env, submit, timing, read, offset, pair)) return;
+    const long at = static_cast<long>(read->ar_cycle) - static_cast<long>(pair.push);
+    const uint32_t count = cpl_count(env);
+    const int op = head_op(env);
+    const uint32_t crc = env.job(pair.compress).expect.crc;
+    std::printf("two pushes into an empty queue: CPL3 read %+ld cycles from them returns 0x%08x, CPL_COUNT %u and "
+                "head %s after\n",
+                at, read->read_value, count, op == kCompress ? "compress" : "decompress");
+    if (at <= 0) {
+      if (read->read_value != 0 || count != 2 || op != kCompress) {
+        env.fail("CPL3 read %+ld cycles from two pushes: 0x%08x, CPL_COUNT %u, head op %d, expected 0, 2 and "
+                 "compress",
+                 at, read->read_value, count, op);
+      }
+      drain(env, 2);
+    } else {
+      if (read->read_value != crc || count != 1 || op != kDecompress) {
+        env.fail("CPL3 read %+ld cycles after two pushes: 0x%08x, CPL_COUNT %u, head op %d, expected CRC 0x%08x, 1 "
+                 "and decompress",
+                 at, read->read_value, count, op, crc);
+      }
+      if (read->read_value == crc) take_unseen(env, pair.compress, crc);
+      drain(env, 1);
+    }
+    hit = hit || at == 0;
+  }
+  if (!hit) env.fail("no CPL3 read landed in the cycle of the two pushes");
+
+  // Both entries count from the cycle after the pushes
+  for (int offset = 0; offset <= 1 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto read = std::make_shared<TimedAccess>();
+    read->address = kRegStatus;
+    Pair pair;
+    if (!run_pair(env, submit, timing, read, offset, pair)) return;
+    const long at = static_cast<long>(read->ar_cycle) - static_cast<long>(pair.push);
+    const uint32_t count = (read->read_value >> 8) & 0x1f;
+    std::printf("two pushes: STATUS read %+ld cycles from them gives CPL_COUNT %u\n", at, count);
+    if (count != (at <= 0 ? 0u : 2u)) env.fail("STATUS read %+ld cycles from two pushes: CPL_COUNT %u", at, count);
+    if (at != offset) env.fail("STATUS read aimed %+d cycles from two pushes landed at %+ld", offset, at);
+    drain(env, 2);
+  }
+
+  for (int offset = -1; offset <= 1 && env.errors() == 0; ++offset) {
+    env.reg_write(kRegIrqStatus, kIrqCpl);
+    auto clear = std::make_shared<TimedAccess>();
+    clear->write = true;
+    clear->address = kRegIrqStatus;
+    clear->data = kIrqCpl;
+    Pair pair;
+    if (!run_pair(env, submit, timing, clear, offset - 1, pair)) return;
+    const long at = static_cast<long>(clear->effect_cycle()) - static_cast<long>(pair.push);
+    const uint32_t status = env.reg_read(kRegIrqStatus);
+    std::printf("two pushes: CPL clear %+ld cycles from them leaves IRQ_STATUS 0x%x\n", at, status);
+    if ((status & kIrqCpl) != (at <= 0 ? kIrqCpl : 0)) {
+      env.fail("CPL clear %+ld cycles from two pushes leaves IRQ_STATUS 0x%x", at, status);
+    }
+    if (at != offset) env.fail("clear aimed %+d cycles from two pushes took effect at %+ld", offset, at);
+    drain(env, 2);
+  }
+  finish(env);
+}
+
 }  // namespace tb
