@@ -185,10 +185,11 @@ so far are listed in the following table.
    * - Point
      - Reason
    * - Coverage, proofs and layout not run
-     - The DEFLATE engine is not yet part of ``make coverage``, ``make
-       formal`` or ``make pnr``. Line and branch coverage, the proofs of the
-       plan (output limit and history reads of the copy engine, job
-       conservation in the control unit) and the layout were not run for it.
+     - The DEFLATE engine is not yet part of ``make coverage`` or ``make
+       pnr``. Line and branch coverage, the proofs of the copy engine that
+       the plan names (output limit and history reads) and the layout were
+       not run for it. Its only proof in ``make formal`` is the job
+       conservation of the control unit.
    * - Longest compress job outside CI
      - ``dfl_df05_max_job`` (DF-05) compresses 2^24 - 1 random bytes in
        about 2.6 million cycles, about 13 minutes in the simulator, so it is
@@ -196,15 +197,19 @@ so far are listed in the following table.
        run. It passed once on the current design.
    * - Netlist slack before repair
      - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
-       every unit and the top (+114.4 ps), but the netlist as written has
-       negative slack (the top -1,255.8 ps, ade_dfl_copy -1,090.2 ps,
-       ade_dfl_match -613.7 ps) on high-fanout nets that synthesis leaves to
+       every unit and the top (+67.9 ps), but the netlist as written has
+       negative slack (the top -1,217.8 ps, ade_dfl_copy -1,027.3 ps,
+       ade_dfl_match -543.5 ps) on high-fanout nets that synthesis leaves to
        layout buffering.
    * - Thin synthesis margins
-     - ade_dfl_match meets the clock by 3.7 ps and its parse loop alone by
+     - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
        4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
-       ade_dfl_copy by 16.9 ps. The worst paths of the matcher and the copy
-       engine run through the CRC-32 step.
+       ade_dfl_copy by 10.2 ps, short of an aim of 50 ps. Synthesis trades
+       spare time for area, and by its own guess builds of the matcher and
+       the copy engine for speed would leave about 870 ps and 1,120 ps. The
+       worst estimated paths run from the parse's continuation ring to a
+       history bank read enable and from the copy engine's token queue to
+       its accepted byte count.
    * - Literal-only blocks
      - A block that holds only literals and is sent dynamic takes a cycle
        per four literals in the encoder, so 64 KiB of such data compresses at
@@ -218,10 +223,14 @@ so far are listed in the following table.
        pipeline. The matcher then takes about 7.5 bytes per cycle on text.
        The encoder sets the compress rate on text, so the target is met.
    * - Tree builder bound
-     - The worst case of 1,536 cycles per block rests on a random search of
-       the length-limit step (at most about 45 cycles found) and on an
-       assertion in every simulation, not on a proof. The worst block seen
-       takes 1,409 cycles (``make -C dv/dfl/unit/tree test``).
+     - The budget of 1,536 cycles per block is shown for 4 KiB blocks and
+       for the code-length alphabet (microarchitecture section 6.3), but not
+       for the literal/length alphabet of a 16 KiB block. There the length
+       limit is bounded at 138 cycles, more than the 101 that the other steps
+       leave, while the most found is 78 cycles and the worst block takes
+       1,413 cycles (``make -C dv/dfl/unit/tree test``). The overflow search
+       that closes the smaller cases is not run at 16 KiB, because its states
+       grow too fast. The budget assertion checks every simulated block.
    * - Unit size
      - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
        about 108,000 and ade_dfl_tree about 87,000, above the size that is
