@@ -12,13 +12,15 @@ module ade_dfl_dec_chk
     input logic clk,
     input logic rst_n,
 
-    input logic   ctl_dec_job_valid,
-    input logic   ctl_dec_job_ready,
-    input logic   inflate_in_tready,
-    input logic   dec_copy_valid,
-    input logic   dec_copy_ready,
-    input token_t dec_copy_token,
-    input logic   dec_ctl_done,
+    input logic               ctl_dec_job_valid,
+    input logic               ctl_dec_job_ready,
+    input logic   [LEN_W-1:0] ctl_dec_job_in_len,
+    input logic               inflate_in_tvalid,
+    input logic               inflate_in_tready,
+    input logic               dec_copy_valid,
+    input logic               dec_copy_ready,
+    input token_t             dec_copy_token,
+    input logic               dec_ctl_done,
 
     // Internal state
     input logic              tok_push,
@@ -103,6 +105,34 @@ module ade_dfl_dec_chk
   a_job_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_dec_job_ready |-> !loop_busy && !ll_fill_busy && !d_fill_busy);
+
+  // ==========================================================================
+  // Cycle bound
+  // ==========================================================================
+
+  // The decoder's own cycles of a job, from its first input beat to its end,
+  // stay within the bound of hostile input less the copy engine's share
+  logic        bound_counting;
+  logic [31:0] bound_cycles;
+  logic [31:0] bound_cycles_max;
+
+  ade_dfl_dec_budget u_budget (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_take  (ctl_dec_job_valid && ctl_dec_job_ready),
+      .job_in_len(ctl_dec_job_in_len),
+      .beat_take (inflate_in_tvalid && inflate_in_tready),
+      .in_wait   (inflate_in_tready && !inflate_in_tvalid),
+      .copy_wait (dec_copy_valid && !dec_copy_ready),
+      .done      (dec_ctl_done),
+      .counting  (bound_counting),
+      .cycles    (bound_cycles),
+      .bound     (bound_cycles_max)
+  );
+
+  a_cycle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bound_counting |-> bound_cycles <= bound_cycles_max);
 
   // ==========================================================================
   // Window
