@@ -7,7 +7,9 @@
 # The unit is synthesized from the RTL of git revision REF (before) and its
 # netlist is checked against the RTL of the work tree (after). The lists are
 # paths from the top of the repository and are read in both trees.
-# PNR_THREADS sets the threads of each tool (4 by default).
+# PNR_THREADS sets the threads of each tool (4 by default). EQUIV_RESET
+# names an active-low reset from which both sides start, for a unit whose
+# registers were renamed or regrouped.
 
 set -u
 
@@ -68,6 +70,11 @@ echo "equiv: reference $((SECONDS - start)) s"
 
 # x of the reference is free: the netlist has to agree whatever value it takes
 lib_list=$(printf "'%s', " "${libs[@]}")
+reset_lines=""
+if [ -n "${EQUIV_RESET:-}" ]; then
+  reset_lines="reset: {$EQUIV_RESET: 0}
+reset_cycles: 2"
+fi
 cat > "$out/eq/job.yaml" <<JOB
 input_paths:
   - ['in/after.v', 'in/after.v.boxes']
@@ -76,6 +83,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
+$reset_lines
 golden_x: free
 coarse_cells: true
 clock: ['clk']
