@@ -184,12 +184,23 @@ so far are listed in the following table.
 
    * - Point
      - Reason
-   * - Coverage, proofs and layout not run
-     - The DEFLATE engine is not yet part of ``make coverage`` or ``make
-       pnr``. Line and branch coverage, the proofs of the copy engine that
-       the plan names (output limit and history reads) and the layout were
-       not run for it. Its only proof in ``make formal`` is the job
-       conservation of the control unit.
+   * - Proofs and layout not run
+     - The DEFLATE engine is not yet part of ``make pnr``. The proofs of the
+       copy engine that the plan names (output limit and history reads) and
+       the layout were not run for it. Its only proof in ``make formal`` is
+       the job conservation of the control unit.
+   * - DF-05 cover point outside CI
+     - ``df05_output_past_24_bits`` is reached only by ``dfl_df05_max_job``,
+       which took 9.7 minutes of processor time on the coverage build, so
+       ``make coverage`` runs it only with ``DFL_LONG=1`` and otherwise
+       reports the point as NOT RUN without failing. CI does not set it, and
+       the point has not been hit in a coverage run yet.
+   * - DEFLATE coverage time
+     - The DEFLATE part of ``make coverage`` took 15 minutes 7 seconds at
+       JOBS=4 on a machine that other jobs kept at a load average of 15 to
+       20, about ten minutes of it in compiling the two coverage builds,
+       whose largest files hold the coverage setup. The plan allows about 6
+       minutes at JOBS=8 on an idle machine, and no idle run was made.
    * - Proof helpers without a simulation twin
      - The job conservation proof of the control unit (``formal/dfl_ctl``)
        also asserts, to close the induction, that each flop FIFO of the
