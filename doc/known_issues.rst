@@ -196,11 +196,11 @@ so far are listed in the following table.
        reports the point as NOT RUN without failing. CI does not set it, and
        the point has not been hit in a coverage run yet.
    * - DEFLATE coverage time
-     - The DEFLATE part of ``make coverage`` took 15 minutes 7 seconds at
-       JOBS=4 on a machine that other jobs kept at a load average of 15 to
-       20, about ten minutes of it in compiling the two coverage builds,
-       whose largest files hold the coverage setup. The plan allows about 6
-       minutes at JOBS=8 on an idle machine, and no idle run was made.
+     - The DEFLATE part of ``make coverage`` took 13 minutes 28 seconds at
+       JOBS=4 on a machine that other jobs kept at a load average of about
+       16, most of it in compiling the two coverage builds, whose largest
+       files hold the coverage setup. The plan allows about 6 minutes at
+       JOBS=8 on an idle machine, and no idle run was made.
    * - Proof helpers without a simulation twin
      - The job conservation proof of the control unit (``formal/dfl_ctl``)
        also asserts, to close the induction, that each flop FIFO of the
