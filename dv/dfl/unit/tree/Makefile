@@ -58,9 +58,25 @@ $(BUILD_DIR)/%/Vtb_dfl_tree: $(CPP_SRCS) $(HERE)/tb_dfl_tree.sv $(wildcard $(RTL
 	  --Mdir $(BUILD_DIR)/$* -o Vtb_dfl_tree $(call RTL_FILES,$*) $(CPP_SRCS)
 
 # Length-limit cycles over every depth profile of the code-length alphabet,
-# and the overflow bounds of the larger alphabets
-limit-bound:
+# the overflow bounds of the larger alphabets, and the most literal/length
+# cycles that the weight floors allow at 4 KiB and 16 KiB. The search exits
+# with 1 when no profile reaches the cycles asked for, and any other code
+# fails the target.
+LITLEN_4K_TOTAL   := 4097
+LITLEN_4K_CYCLES  := 6
+LITLEN_16K_TOTAL  := 16385
+LITLEN_16K_CYCLES := 102
+
+$(BUILD_DIR)/limit_search: $(HERE)/limit_search.cpp
+	mkdir -p $(BUILD_DIR)
+	$(CXX) -O2 -std=c++17 -o $@ $<
+
+limit-bound: $(BUILD_DIR)/limit_search
 	python3 $(HERE)/limit_bound.py
+	$< $(LITLEN_4K_TOTAL) $(LITLEN_4K_CYCLES)
+	$< $(LITLEN_4K_TOTAL) $$(($(LITLEN_4K_CYCLES) + 1)); test $$? -eq 1
+	$< $(LITLEN_16K_TOTAL) $(LITLEN_16K_CYCLES)
+	$< $(LITLEN_16K_TOTAL) $$(($(LITLEN_16K_CYCLES) + 1)); test $$? -eq 1
 
 clean:
 	rm -rf $(BUILD_DIR)
