@@ -544,7 +544,7 @@ take and settle   3                descriptor taken, buffer named, counts settle
 scan              286 + 3          counts read, leaves sorted, fixed size summed
 merge             285              two-queue merge, one node per cycle
 depth pass        up to 86         leaf counts per depth, four nodes per cycle
-length limit      up to 138        one step per cycle, the steps at LIMIT - 1 and
+length limit      up to 102        one step per cycle, the steps at LIMIT - 1 and
                                    those that follow a step at LIMIT - 2 together
                                    (section 6.3)
 codes             15               first code and rank bound of each length
@@ -643,36 +643,67 @@ for m such nodes. At least 16 - log2(m) leaves lie above them, one beside each
 ancestor that does not branch on the path with the fewest branches, so the
 subtrees hold at most 270 + log2(m) of the 286 symbols and the overflow is at
 most 540 + 2 log2(m) - m. Together these give an overflow of at most 518. For
-the smaller cases a search over the heads and their ancestors keeps, for each
+the 4 KiB case a search over the heads and their ancestors keeps, for each
 overflow, the least weight, larger child weight and leaf count that a node at
 each depth can have, and drops states whose Fibonacci bound passes the count
 total. For the code-length alphabet every depth profile of 2 to 19 leaves
 (13,675 of them) is enumerated whose weights, taken as small as the Huffman
-order allows, stay within 316, and the limit is run on each. The results are
-listed in the following table.
+order allows, stay within 316, and the limit is run on each.
+
+The literal/length cycles are bounded by a second search, which builds every
+depth profile of at most 286 leaves from its deepest depth up and keeps, for
+each depth d, floors on the count total of the nodes at d (T(d)) and on the
+weight of the heaviest of them (H(d)). With n(d) nodes and L(d) leaves at d,
+the floors follow from the Huffman order. A leaf at d weighs at least H(d + 1),
+and so does every other node at d, so T(d) is at least
+T(d + 1) + L(d) H(d + 1) and at least n(d) H(d + 1). H(d) is at least
+H(d + 1) + H(d + 2), the mean T(d) / n(d), and the mean of the internal nodes,
+2 T(d + 1) / n(d + 1). A partial profile is dropped in the following cases:
+
+* the path bound F(d + 1) H(d) + F(d) H(d + 1) passes the count total
+
+* T(d), plus the fewest leaves above d that complete the tree (the binary
+  digits of 2^d - n(d)), each at least the Fibonacci floor of the heaviest
+  node one depth down, passes the count total, or those leaves pass 286
+
+* another partial profile with the same nodes, floors and overflow left uses
+  no more symbols and no more count total and has no fewer limit cycles
+
+* even at one limit cycle per two units of overflow it cannot reach the
+  cycles asked for
+
+The cycles are counted exactly along the way. The limit step never takes a
+leaf at d while a leaf between d and LIMIT is left, so the cycles spent at d
+follow from L(d) and the overflow left by the deeper depths. The deepest depth runs from 16 to 19,
+where the Fibonacci bound ends. The floors hold for every count set, so the
+search may keep profiles that no count set reaches, which only loosens the
+bound. The results are listed in the following table.
 
 ======================  ========  =======  ===========  ================================
 Alphabet, block         Overflow  Cycles   Most cycles  Shown by
                         at most   at most  reached
 ======================  ========  =======  ===========  ================================
 code-length             22        6        6            every depth profile
-literal/length, 4 KiB   24        15       4            overflow search, testbench block
-literal/length, 16 KiB  518       138      78           argument above, testbench block
+literal/length, 4 KiB   24        6        4            overflow and cycle searches,
+                                                        testbench block
+literal/length, 16 KiB  518       102      78           overflow argument, cycle search,
+                                                        testbench block
 ======================  ========  =======  ===========  ================================
 
-The enumeration and the search (``make -C dv/dfl/unit/tree limit-bound``) take
-about one second. They cover depth profiles and weight floors, not count sets,
-so they may include profiles that no count set reaches, which only loosens the
-bound. The worst code-length profile is reached by the counts 1 (13 symbols),
-9, 14, 23, 37, 60 and 97 (total 253). The search is not run at 16 KiB, where
-its states grow too fast, so the literal/length bound there rests on the
-looser argument. The unit testbench (``make -C dv/dfl/unit/tree test``) builds
-its ``limit_litlen`` block at each build's block size from counts of 1 under a
-chain of counts, each the least that keeps the chain, and takes the flat and
-chain sizes with the most limit cycles. At 16 KiB this is 217 flat symbols
-under a chain of 9 (count total 16,375, overflow 306, 78 cycles), and at 4 KiB
-19 under 11 (3,947, overflow 6, 4 cycles). Its codes match the model, and the
-block takes 1,413 cycles at 16 KiB.
+The searches (``make -C dv/dfl/unit/tree limit-bound``) take about 20
+seconds. The worst code-length profile is reached by the counts 1 (13
+symbols), 9, 14, 23, 37, 60 and 97 (total 253). At 16 KiB the cycle search
+finds profiles with 102 cycles and none with 103, one cycle above the 101
+that the budget leaves. One of them has 1, 1, 1, 1, 1, 1, 1, 0, 2, 0, 3, 1,
+0, 1, 0, 9 and 262 leaves at depths 1 to 17. The least count total that
+gives such a profile was not computed, so the bound is not closed. The unit
+testbench (``make -C dv/dfl/unit/tree test``) builds its ``limit_litlen``
+block at each build's block size from counts of 1 under a chain of counts,
+each the least that keeps the chain, and takes the flat and chain sizes with
+the most limit cycles. At 16 KiB this is 217 flat symbols under a chain of 9 (count total
+16,375, overflow 306, 78 cycles), and at 4 KiB 19 under 11 (3,947, overflow 6,
+4 cycles). Its codes match the model, and the block takes 1,413 cycles at
+16 KiB.
 
 6.4 Run-length coding
 ---------------------

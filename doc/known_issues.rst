@@ -225,12 +225,14 @@ so far are listed in the following table.
    * - Tree builder bound
      - The budget of 1,536 cycles per block is shown for 4 KiB blocks and
        for the code-length alphabet (microarchitecture section 6.3), but not
-       for the literal/length alphabet of a 16 KiB block. There the length
-       limit is bounded at 138 cycles, more than the 101 that the other steps
-       leave, while the most found is 78 cycles and the worst block takes
-       1,413 cycles (``make -C dv/dfl/unit/tree test``). The overflow search
-       that closes the smaller cases is not run at 16 KiB, because its states
-       grow too fast. The budget assertion checks every simulated block.
+       for the literal/length alphabet of a 16 KiB block. There the search
+       over depth profiles and weight floors bounds the length limit at 102
+       cycles, one more than the 101 that the other steps leave
+       (``make -C dv/dfl/unit/tree limit-bound``). The most found from a
+       count set is 78 cycles, and the worst block takes 1,413 cycles
+       (``make -C dv/dfl/unit/tree test``). The least count total of the
+       102-cycle profiles was not computed. The budget assertion checks every
+       simulated block.
    * - Unit size
      - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
        about 108,000 and ade_dfl_tree about 87,000, above the size that is
