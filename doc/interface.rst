@@ -480,9 +480,12 @@ OPEN_QUEUE count queued jobs that have not yet been handed over. The write
 address and write data channels each take at most one transfer every two
 cycles. The read channel takes a read in every cycle in which the read data
 channel is free, and serves it in that cycle, so its data is valid in the next. A completion is visible
-in CPL0, CPL1 and STATUS from the cycle after it is pushed. An interrupt event
-in the same cycle as a write-one-to-clear of its bit leaves the bit set. A
-zeroize does not change the granule floor. A job whose context is at or above
+in CPL0, CPL1 and STATUS from the cycle after it is pushed. With the queue
+empty, CPL0 and CPL1 read zero and a CPL1 read pops nothing. A CPL1 read in
+the cycle of a completion push pops the head entry, if there is one, and the
+pushed entry stays, so CPL_COUNT is unchanged, or goes from 0 to 1 when the
+queue was empty. An interrupt event in the same cycle as a write-one-to-clear
+of its bit leaves the bit set. A zeroize does not change the granule floor. A job whose context is at or above
 NUM_CTX is counted against context ``job_ctx mod 2^CTX_W`` for the ordering of
 key loads, and ends NO_KEY. A CTX_SEL value at or above NUM_CTX selects nothing, and the
 context window then reads zero and ignores writes. A ZEROIZE write naming a

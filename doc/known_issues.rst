@@ -160,16 +160,6 @@ reading the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
-   * - CPL1 read at a push
-     - The interface datasheet has no row for a CPL1 read that meets a
-       completion push, and does not say what CPL1 returns or pops with the
-       queue empty. ``cpl_pop_push_empty``, ``cpl_pop_push_busy`` and
-       ``cpl_pop_push_near_full`` check the outcome that follows from
-       section 9 and from the rule that no completion is dropped: a read up
-       to the push cycle pops the older entry or nothing, the pushed entry
-       stays, and CPL_COUNT is unchanged when an older entry is popped. The
-       value CPL1 returns with the queue empty is not checked (it read zero
-       in these runs).
 
 4 DEFLATE Engine Open Points
 ============================

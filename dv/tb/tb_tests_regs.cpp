@@ -254,8 +254,8 @@ void clear_sweep(Env& env, uint32_t bit, const std::function<int()>& submit) {
 }
 
 // The first completion is pushed into an empty queue while CPL1 is read. A
-// read up to the push cycle sees an empty queue and pops nothing, so the
-// entry stays. A later read pops it.
+// read up to the push cycle sees an empty queue, returns zero and pops
+// nothing, so the entry stays. A later read pops it.
 void empty_sweep(Env& env, const char* name, int op, const std::function<int()>& submit) {
   const JobTiming timing = calibrate(env, submit);
   const uint32_t length = drain(env, 1) & 0xffff;
@@ -267,9 +267,9 @@ void empty_sweep(Env& env, const char* name, int op, const std::function<int()>&
     std::printf("%s into an empty queue: CPL1 read %+ld cycles from the push returns 0x%08x, CPL_COUNT %u after\n",
                 name, trial.at, trial.value, trial.count);
     if (trial.at <= 0) {
-      if (trial.count != 1) {
-        env.fail("%s: CPL1 read %+ld cycles from the first push: CPL_COUNT %u, expected 1", name, trial.at,
-                 trial.count);
+      if (trial.count != 1 || trial.value != 0) {
+        env.fail("%s: CPL1 read %+ld cycles from the first push: 0x%08x and CPL_COUNT %u, expected 0 and 1", name,
+                 trial.at, trial.value, trial.count);
       }
       drain(env, trial.count);
       last_kept = std::max(last_kept, trial.at);
