@@ -1163,8 +1163,8 @@ four bytes of the beat, and the beat's bytes are moved to the end of an
 eight-byte block behind zero bytes, which leave a zero value unchanged. One
 fixed XOR matrix of the 64 block bits then gives the new value for every
 byte count, and for a count below four the value bits not yet consumed are
-shifted in beside it. The loop through the CRC register is then one XOR
-tree of at most 64 inputs per bit, behind the byte shift.
+shifted in beside it. The loop through the CRC register is then a byte
+shift and one XOR tree per bit.
 
 9.5 Performance
 ---------------
