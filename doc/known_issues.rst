@@ -160,16 +160,6 @@ reading the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
-   * - CPL1 read at a push
-     - The interface datasheet has no row for a CPL1 read that meets a
-       completion push, and does not say what CPL1 returns or pops with the
-       queue empty. ``cpl_pop_push_empty``, ``cpl_pop_push_busy`` and
-       ``cpl_pop_push_near_full`` check the outcome that follows from
-       section 9 and from the rule that no completion is dropped: a read up
-       to the push cycle pops the older entry or nothing, the pushed entry
-       stays, and CPL_COUNT is unchanged when an older entry is popped. The
-       value CPL1 returns with the queue empty is not checked (it read zero
-       in these runs).
 
 4 DEFLATE Engine Open Points
 ============================
@@ -246,12 +236,14 @@ so far are listed in the following table.
    * - Tree builder bound
      - The budget of 1,536 cycles per block is shown for 4 KiB blocks and
        for the code-length alphabet (microarchitecture section 6.3), but not
-       for the literal/length alphabet of a 16 KiB block. There the length
-       limit is bounded at 138 cycles, more than the 101 that the other steps
-       leave, while the most found is 78 cycles and the worst block takes
-       1,413 cycles (``make -C dv/dfl/unit/tree test``). The overflow search
-       that closes the smaller cases is not run at 16 KiB, because its states
-       grow too fast. The budget assertion checks every simulated block.
+       for the literal/length alphabet of a 16 KiB block. There the search
+       over depth profiles and weight floors bounds the length limit at 102
+       cycles, one more than the 101 that the other steps leave
+       (``make -C dv/dfl/unit/tree limit-bound``). The most found from a
+       count set is 78 cycles, and the worst block takes 1,413 cycles
+       (``make -C dv/dfl/unit/tree test``). The least count total of the
+       102-cycle profiles was not computed. The budget assertion checks every
+       simulated block.
    * - Unit size
      - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
        about 108,000 and ade_dfl_tree about 87,000, above the size that is
