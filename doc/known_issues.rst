@@ -190,6 +190,14 @@ so far are listed in the following table.
        negative slack (the top -1,217.8 ps, ade_dfl_copy -1,027.3 ps,
        ade_dfl_match -543.5 ps) on high-fanout nets that synthesis leaves to
        layout buffering.
+   * - Decoder split not proved equal
+     - ``make equiv-rtl UNIT=ade_dfl_dec`` against the revision before the
+       split into sequencer and code-length stages ended without a verdict
+       twice: without a reset after 2,033 s, and with ``EQUIV_RESET=rst_n``
+       at its budget of 3,000 s, with 1,092 registers left without a
+       partner. The split rests on ``make -C dv/dfl test`` and ``test-min``,
+       the decoder unit bench and the seven moved mutant rows, and the top
+       synthesized to the same cell count and area before and after it.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
        4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
