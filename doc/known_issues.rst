@@ -196,8 +196,7 @@ so far are listed in the following table.
        twice: without a reset after 2,033 s, and with ``EQUIV_RESET=rst_n``
        at its budget of 3,000 s, with 1,092 registers left without a
        partner. The split rests on ``make -C dv/dfl test`` and ``test-min``,
-       the decoder unit bench and the seven moved mutant rows, and the top
-       synthesized to the same cell count and area before and after it.
+       the decoder unit bench and the seven moved mutant rows.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
        4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
