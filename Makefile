@@ -231,6 +231,9 @@ cte_GATE_DV           := dv
 cte_GATE_RESET_TB     := dv/gate/ade_gate_reset_tb.sv
 cte_GATE_PACKAGE      := rtl/common/ade_pkg.sv
 
+# The longest DEFLATE layouts start first, so that the short ones fill in
+dfl_PNR_ORDER         := ade_dfl_enc ade_dfl_dec ade_dfl_tree ade_dfl_blk ade_dfl_match \
+                         ade_dfl_copy ade_dfl_ctl
 dfl_PNR_DIR            = $(PNR_DIR)/dfl
 dfl_PNR_DEFAULT_DIR    = $(PNR_DEFAULT_DIR)/dfl
 dfl_PNR_DEFAULT_UNITS := ade_dfl_match ade_dfl_blk ade_dfl_copy
@@ -261,13 +264,14 @@ pnr:
 
 PNR_BLOCK_DIR   = $($(PNR_BLOCK)_PNR_DIR)
 PNR_BLOCK_UNITS = $(if $(UNIT),$(UNIT),$($(PNR_BLOCK)_UNITS))
+PNR_BLOCK_ORDER = $(if $(UNIT),$(UNIT),$(or $($(PNR_BLOCK)_PNR_ORDER),$($(PNR_BLOCK)_UNITS)))
 PNR_BLOCK_BUILD = $(call $(PNR_BLOCK)_BUILD_F,$(PNR_BUILD))
 PNR_GATE_ARGS   = $(foreach item,TEST SEED DV RESET_TB PACKAGE,$($(PNR_BLOCK)_GATE_$(item)))
 
 pnr-block:
 	@mkdir -p $(PNR_BLOCK_DIR)
 	@status=0; \
-	printf '%s\n' $(PNR_BLOCK_UNITS) | xargs -P $(PNR_JOBS) -I @ \
+	printf '%s\n' $(PNR_BLOCK_ORDER) | xargs -P $(PNR_JOBS) -I @ \
 	  sh -c '$(call pnr_cmd,@,$(PNR_BLOCK_BUILD),$($(PNR_BLOCK)_DESIGN_F),$(PNR_BLOCK_DIR))' || \
 	  status=1; \
 	$(PNR_HEADER); \
