@@ -358,3 +358,194 @@ The following were not run.
 - A design rule check of the GDS outside the router, and LVS.
 - Gate-level simulation of the routed netlists, which the equivalence check
   covers instead.
+
+8 DEFLATE Engine
+================
+
+The DEFLATE engine is laid out in the same way as the record engine, unit by
+unit, with the configuration of section 2 and the constraints of section 2.1.
+Its top at the min build is 429,176 cells after synthesis, so each of its
+seven units is synthesized alone from the min build
+(``rtl/build_dfl_min.f``: a 1,024-entry hash table, 4 KiB blocks and 4 KiB
+histories in both directions) and taken through the router. A unit passes on
+the terms of section 1.
+
+``make pnr`` lays out both blocks, and ``BLOCK`` limits it to one of them
+(``make pnr BLOCK=dfl``). The DEFLATE results go to ``build/pnr/dfl``, and
+those of the record engine stay in ``build/pnr``. ``UNIT`` names one unit of
+either block and skips the gate-level checks. The longest layouts of the
+block start first, so that the short ones fill in behind them.
+
+8.1 Results
+-----------
+
+The figures of each unit are listed in the following table, in the form of
+section 3.
+
+=============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+Unit             Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
+=============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass
+ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass
+ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass
+ade_dfl_tree    91,902       0    12,985   96,283    0     387.5     74.4   1,142.7     23.8  pass
+ade_dfl_enc    161,390       0    21,966  160,295    0     801.6     62.7   1,241.4     23.3  exit 2
+ade_dfl_dec    127,207       0    18,416  126,495    0     574.0     71.1   1,249.8     23.3  exit 2
+ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass
+=============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+
+The reset slacks in ps, the cells after synthesis (macros included), the hold
+buffers of both repairs and the die of each unit in um are listed in the
+following table.
+
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
+Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
+ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620         1,216  78 x 78
+ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
+ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
+ade_dfl_tree         856.0       150.0      1,244.1       110.8           82,456           921  179 x 179
+ade_dfl_enc        1,284.3        62.7      1,458.3        67.7          145,520         7,806  231 x 231
+ade_dfl_dec        1,015.2       165.4      1,326.3       116.2          108,244        10,991  209 x 209
+ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
+
+Every figure of both tables was measured by one call of ``make pnr
+BLOCK=dfl`` on the RTL for release 1.0, two units at a time and two threads
+for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The seven units took
+70 minutes, of which ``ade_dfl_enc`` and ``ade_dfl_dec`` spent 30 minutes each
+in the equivalence check. ``ade_dfl_enc`` took 22 minutes from synthesis to
+the routed layout.
+
+Every unit is routed with no unrouted net and no violation, and no slack is
+negative at either corner. ``ade_dfl_enc`` and ``ade_dfl_dec`` do not pass,
+because the equivalence check of each ended without an answer when its
+budget of 1,800 s ran out (exit 2). For ``ade_dfl_enc`` all 33,082 compare
+points were left open. A check of its netlist from synthesis, before layout,
+ended the same way after 900 s, and a check with the registers paired one to
+one after 600 s, so the layout is not the cause. Its bit packer
+(``ade_dfl_enc_pack``), synthesized and checked alone, was proved equal in
+57 s. For ``ade_dfl_dec`` 167 compare points were left open, and 4 with the
+hints of synthesis.
+
+8.2 Unknown Values in the Equivalence Check
+-------------------------------------------
+
+As in section 4, synthesis lists every x of each reference. The reference
+of ``ade_dfl_blk`` and that of ``ade_dfl_copy`` name none, so the target
+checks them with free x. Each other reference names x from default arms, and
+that of ``ade_dfl_dec`` also from a read past the end of its secondary
+length table (``u_loop.ll_sec_q``), so the target checks these with x as a
+don't-care. The free form was also run on the routed netlists of section 8.1,
+from the job file of each run with only that setting changed. The results are
+listed in the following table.
+
+=============  ====================  ==========  =========
+Unit           Origin of the x       Don't-care  Free x
+=============  ====================  ==========  =========
+ade_dfl_ctl    Default arms          pass        pass
+ade_dfl_match  Default arms          pass        pass
+ade_dfl_blk    None                  not run     pass
+ade_dfl_tree   Default arms          pass        pass
+ade_dfl_enc    Default arms          no answer   not run
+ade_dfl_dec    Default arms, array   no answer   not run
+ade_dfl_copy   None                  not run     pass
+=============  ====================  ==========  =========
+
+8.3 Gate-Level Checks
+---------------------
+
+The DEFLATE top is synthesized whole from the min build (429,176 cells
+with macros, 94,434 of them registers) and simulated without delays, as in
+section 5. The results are listed in the following table.
+
+======================================  ==========================================  ========
+Check                                   Method                                      Result
+======================================  ==========================================  ========
+Top-level test on the netlist           ``dfl_param_roundtrip``, seed 340           Pass
+Reset from unknown state                ``dv/gate/ade_dfl_gate_reset_tb.sv``        Pass
+======================================  ==========================================  ========
+
+``dfl_param_roundtrip`` is the min-build test that runs both directions, with
+12 compress jobs and 12 decompress jobs of zlib streams under backpressure.
+In the test the netlist compressed and decompressed 24 jobs in 21,981 cycles.
+The model predicted a DISTANCE status for one decompress job, whose stream
+refers further back than the 4 KiB history of the min build, and the netlist
+reported it.
+
+The reset check holds ``rst_n`` low for 8 cycles from an unknown state and
+then requires the 11 control outputs (every ``valid`` and ``ready``,
+``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq``) to be known in each of the
+64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
+the same testbench saw the outputs unknown in all 64 cycles.
+
+Both checks ran in the call of section 8.1, which took 73 minutes with them
+and failed as a whole on the equivalence checks of ``ade_dfl_enc`` and
+``ade_dfl_dec``.
+
+8.4 Default Build
+-----------------
+
+At the min build the block stores and histories are a few register files, so
+the units that hold the largest memories are also laid out at the default
+build (``rtl/build_dfl_default.f``: an 8,192-entry hash table, 16 KiB blocks
+and 32 KiB histories). ``make pnr-default BLOCK=dfl`` lays out the matcher,
+the block buffers and the copy engine one after the other, with the
+configuration and constraints of section 1, and ``make pnr-default`` runs
+the units of both blocks. The results go to ``build/pnr/default/dfl``.
+
+The macros of the three units at the default build, as synthesis mapped them,
+are listed in the following table.
+
+=============  ===============  =======================  ==================  ======
+Unit           Memory           Words x bits             Macro               Macros
+=============  ===============  =======================  ==================  ======
+ade_dfl_match  History          4 x 1,024 x 64           fakeregfile_64x64       64
+ade_dfl_match  Hash table       8 x 1,024 x 48           fakeregfile_64x64      128
+ade_dfl_blk    Byte stores      2 x 2,048 x 64           fakeregfile_64x64       64
+ade_dfl_blk    Sequence stores  2 x 2,049 entries        fakeregfile_32x46      130
+ade_dfl_copy   History          2 x 2,048 x 64           fakeregfile_64x64       64
+=============  ===============  =======================  ==================  ======
+
+The results are listed in the following table, in the form of section 3.
+Every signal net is routed.
+
+============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+Unit           Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
+============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+ade_dfl_blk   94,681     194    39,843  106,852    0     674.0     29.7     970.0     24.4  pass
+ade_dfl_copy  17,285      64    16,857   21,283    0     424.2     66.2   1,259.6     23.9  pass
+============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+
+The reset slacks in ps, the cells after synthesis (macros included), the hold
+buffers and the die in um are listed in the following table.
+
+============  ===========  ==========  ===========  ==========  ===============  ============  =========
+Unit          WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
+============  ===========  ==========  ===========  ==========  ===============  ============  =========
+ade_dfl_blk         827.7       116.7      1,231.9       101.6           69,236           854  312 x 312
+ade_dfl_copy      1,352.8        66.2      1,482.4        76.0            9,744           350  206 x 206
+============  ===========  ==========  ===========  ==========  ===============  ============  =========
+
+Both units pass, and the reference of each names no x, so both were checked
+with free x. Each row comes from a run of ``tools/pnr.sh`` for that unit
+alone at the default build, which is the command that ``make pnr-default
+BLOCK=dfl UNIT=...`` runs, with one thread (``PNR_THREADS=1``), on the RTL of
+section 8.1. ``ade_dfl_blk`` took 54 minutes and ``ade_dfl_copy``
+17 minutes. ``ade_dfl_match`` was not laid out at the default build. Its one run,
+on the RTL before the last change of the CRC-32 step, was synthesized
+(58,512 cells with its 192 macros) and then stopped at macro placement to
+leave the cores to the runs of section 8.1.
+
+8.5 Not Run
+-----------
+
+The following were not run for the DEFLATE engine.
+
+- A layout of the whole block at either build, or of ``ade_dfl_match``,
+  ``ade_dfl_ctl``, ``ade_dfl_tree``, ``ade_dfl_enc`` and ``ade_dfl_dec`` at
+  the default build.
+- The free form of the equivalence check for ``ade_dfl_enc`` and
+  ``ade_dfl_dec``, whose checks with x as a don't-care gave no answer.
+- The gate-level checks of section 8.3 at the default build.
+- A design rule check of the GDS outside the router, and LVS.
