@@ -270,8 +270,8 @@ At the min build the memories of the block are a few small register files,
 so the open buffer and the compressor, which hold its largest memories, are
 also laid out at the default build (``rtl/build_default.f``: 64 contexts,
 16 KiB records, a 4,096-entry hash table). They use the configuration and
-constraints of section 1 and pass on the same terms. ``make pnr-default``
-runs the two units one after the other and prints their summaries, and
+constraints of section 1 and pass on the same terms. ``make pnr-default
+BLOCK=cte`` runs the two units one after the other and prints their summaries, and
 ``make pnr`` does not call it. ``UNIT`` picks one of the two, and the results
 go to ``build/pnr/default`` (``PNR_DEFAULT_DIR``).
 
