@@ -164,9 +164,10 @@ reading the design, and are not fixed. Each has its reason.
 4 DEFLATE Engine Open Points
 ============================
 
-The DEFLATE engine meets every target of its plan in ``make test`` (README
-section 6). Its open points, the checks not yet run and the weaknesses found
-so far are listed in the following table.
+The DEFLATE engine meets every throughput and size target of its plan in
+``make test`` (README section 6). Its open points, the checks that did not
+pass or were not run and the weaknesses found so far are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -174,11 +175,41 @@ so far are listed in the following table.
 
    * - Point
      - Reason
-   * - Proofs and layout not run
-     - The DEFLATE engine is not yet part of ``make pnr``. The proofs of the
-       copy engine that the plan names (output limit and history reads) and
-       the layout were not run for it. Its only proof in ``make formal`` is
-       the job conservation of the control unit.
+   * - Equivalence of two routed units
+     - The equivalence check of the routed netlists of ade_dfl_enc and
+       ade_dfl_dec gave no answer within its budget of 1,800 s (exit 2), so
+       ``make pnr BLOCK=dfl`` fails (``doc/physical.rst`` section 8.1). For
+       ade_dfl_enc all 33,082 compare points stayed open, and checks of its
+       netlist before layout ended the same way, while its bit packer alone
+       was proved equal in 57 s. For ade_dfl_dec 167 points stayed open. The
+       free-x form was not run for these two units.
+   * - Layout not run at full size
+     - The DEFLATE block was not laid out whole at either build, and
+       ade_dfl_ctl, ade_dfl_tree, ade_dfl_enc and ade_dfl_dec were not laid
+       out at the default build. ``make pnr-default BLOCK=dfl`` was not run
+       as one call: ade_dfl_blk and ade_dfl_copy were laid out at the default
+       build one at a time by the same command (``doc/physical.rst``
+       section 8.4). The gate-level checks ran at the min build only.
+   * - Record engine layout not rerun
+     - The record engine's ``make pnr`` was not rerun after the layout
+       targets took the block as a parameter and after ade_ctl took the
+       shared register port and completion queue. ade_ctl was shown equal to
+       its released logic by ``make equiv-rtl`` at both builds.
+   * - Decoder cycle bound not proved
+     - The bound of the interface datasheet section 7 for a decompress job
+       is not proved. Bounded runs of the whole decoder reached about 13
+       steps in 5 minutes, far from the 1,024 cycles of the bound, so no
+       proof is in ``make formal``. ``a_cycle_bound`` in ade_dfl_dec_chk
+       checks in every simulation that the decoder's own cycles of a job
+       stay within 1,024 + 128 x ``job_in_len`` + the input beats, leaving
+       out cycles without offered input and cycles in which a token waits
+       for the copy engine, so the copy engine's share (2 x OUT_BYTES) is
+       not checked.
+   * - Copy engine proof at a reduced window
+     - ``formal/dfl_copy`` proves the output limit and the history reads
+       with a 64-byte history (``INF_WINDOW_LOG`` 6), so that short jobs
+       wrap it. The history sizes of the builds (4 KiB and 32 KiB) are
+       checked by the same assertions in simulation only.
    * - DF-05 cover point outside CI
      - ``df05_output_past_24_bits`` is reached only by ``dfl_df05_max_job``,
        which took 9.7 minutes of processor time on the coverage build, so
@@ -192,8 +223,12 @@ so far are listed in the following table.
        files hold the coverage setup. The plan allows about 6 minutes at
        JOBS=8 on an idle machine, and no idle run was made.
    * - Proof helpers without a simulation twin
-     - The job conservation proof of the control unit (``formal/dfl_ctl``)
-       also asserts, to close the induction, that each flop FIFO of the
+     - To close the induction, the copy engine proof also asserts the
+       pointers of its queues, the order of tokens in the token queue, the
+       byte positions of the chunk, lane and beat stages and the bytes per
+       job in the output queue, which ade_dfl_copy_chk does not check. The
+       job conservation proof of the control unit (``formal/dfl_ctl``)
+       also asserts that each flop FIFO of the
        unit keeps its write pointer at the read pointer plus its count, that
        each result queue holds the reports of started jobs not yet paired,
        and that each completion push reaches the push port of its direction.
@@ -227,7 +262,9 @@ so far are listed in the following table.
        the copy engine for speed would leave about 870 ps and 1,120 ps. The
        worst estimated paths run from the parse's continuation ring to a
        history bank read enable and from the copy engine's token queue to
-       its accepted byte count.
+       its accepted byte count. After layout at the min build the worst
+       setup slack at the slow corner is +265.8 ps in ade_dfl_match and
+       +598.0 ps in ade_dfl_copy (``make pnr BLOCK=dfl``).
    * - Literal-only blocks
      - A block that holds only literals and is sent dynamic takes a cycle
        per four literals in the encoder, so 64 KiB of such data compresses at
@@ -252,9 +289,16 @@ so far are listed in the following table.
        102-cycle profiles was not computed. The budget assertion checks every
        simulated block.
    * - Unit size
-     - ade_dfl_enc is about 146,000 cells (27,000 table flops), ade_dfl_dec
-       about 108,000 and ade_dfl_tree about 87,000, above the size that is
-       laid out whole.
+     - ade_dfl_enc (145,520 cells after synthesis at the min build, with
+       about 27,000 table flops), ade_dfl_dec (108,244) and ade_dfl_tree
+       (82,456) are above the 40,000 cells up to which a block is laid out
+       whole, so each is laid out alone as one unit.
+   * - Timed register tests without a planted fault
+     - The tests that place a completion pop or an IRQ_STATUS clear in the
+       cycle of a completion push (``dfl_cpl_pop_push_*``, ``dfl_irq_w1c_*``
+       and their record engine twins) have not been run against a planted
+       fault in the completion queue's count or the interrupt status
+       priority.
    * - Untested from the ports
      - The saturation of IN_BYTES needs an input packet above 16 MiB and is
        not tested.
