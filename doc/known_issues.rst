@@ -187,9 +187,10 @@ following table.
      - The DEFLATE block was not laid out whole at either build, and
        ade_dfl_ctl, ade_dfl_tree, ade_dfl_enc and ade_dfl_dec were not laid
        out at the default build. ``make pnr-default BLOCK=dfl`` was not run
-       as one call: ade_dfl_blk and ade_dfl_copy were laid out at the default
-       build one at a time by the same command (``doc/physical.rst``
-       section 8.4). The gate-level checks ran at the min build only.
+       as one call: ade_dfl_match, ade_dfl_blk and ade_dfl_copy were laid out
+       at the default build one at a time by the same command
+       (``doc/physical.rst`` section 8.4). The gate-level checks ran at the
+       min build only.
    * - Record engine layout not rerun
      - The record engine's ``make pnr`` was not rerun after the layout
        targets took the block as a parameter and after ade_ctl took the

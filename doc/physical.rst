@@ -510,41 +510,44 @@ ade_dfl_copy   History          2 x 2,048 x 64           fakeregfile_64x64      
 The results are listed in the following table, in the form of section 3.
 Every signal net is routed.
 
-============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-Unit           Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
-============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_dfl_blk   94,681     194    39,843  106,852    0     674.0     29.7     970.0     24.4  pass
-ade_dfl_copy  17,285      64    16,857   21,283    0     424.2     66.2   1,259.6     23.9  pass
-============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+=============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+Unit            Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
+=============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
+ade_dfl_match  94,073     192    57,218  105,678    0     204.6     48.7     939.1     12.7  pass
+ade_dfl_blk    94,681     194    39,843  106,852    0     674.0     29.7     970.0     24.4  pass
+ade_dfl_copy   17,285      64    16,857   21,283    0     424.2     66.2   1,259.6     23.9  pass
+=============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks in ps, the cells after synthesis (macros included), the hold
 buffers and the die in um are listed in the following table.
 
-============  ===========  ==========  ===========  ==========  ===============  ============  =========
-Unit          WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
-============  ===========  ==========  ===========  ==========  ===============  ============  =========
-ade_dfl_blk         827.7       116.7      1,231.9       101.6           69,236           854  312 x 312
-ade_dfl_copy      1,352.8        66.2      1,482.4        76.0            9,744           350  206 x 206
-============  ===========  ==========  ===========  ==========  ===============  ============  =========
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
+Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
+ade_dfl_match        498.3       279.5      1,071.9       178.0           60,824         6,056  374 x 374
+ade_dfl_blk          827.7       116.7      1,231.9       101.6           69,236           854  312 x 312
+ade_dfl_copy       1,352.8        66.2      1,482.4        76.0            9,744           350  206 x 206
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Both units pass, and the reference of each names no x, so both were checked
-with free x. Each row comes from a run of ``tools/pnr.sh`` for that unit
-alone at the default build, which is the command that ``make pnr-default
-BLOCK=dfl UNIT=...`` runs, with one thread (``PNR_THREADS=1``), on the RTL of
-section 8.1. ``ade_dfl_blk`` took 54 minutes and ``ade_dfl_copy``
-17 minutes. ``ade_dfl_match`` was not laid out at the default build. Its one run,
-on the RTL before the last change of the CRC-32 step, was synthesized
-(58,512 cells with its 192 macros) and then stopped at macro placement to
-leave the cores to the runs of section 8.1.
+All three units pass. The references of ``ade_dfl_blk`` and
+``ade_dfl_copy`` name no x, so both were checked with free x, and that of
+``ade_dfl_match`` names x from default arms, so it was checked with x as a
+don't-care. The rows of ``ade_dfl_blk`` and ``ade_dfl_copy`` come from a
+run of ``tools/pnr.sh`` for each unit alone at the default build, which is
+the command that ``make pnr-default BLOCK=dfl UNIT=...`` runs, with one
+thread (``PNR_THREADS=1``), on the RTL of section 8.1. ``ade_dfl_blk`` took
+54 minutes and ``ade_dfl_copy`` 17 minutes. The row of ``ade_dfl_match``
+comes from ``make pnr-default BLOCK=dfl UNIT=ade_dfl_match`` with three
+threads on the same RTL, and took 8 minutes.
 
 8.5 Not Run
 -----------
 
 The following were not run for the DEFLATE engine.
 
-- A layout of the whole block at either build, or of ``ade_dfl_match``,
-  ``ade_dfl_ctl``, ``ade_dfl_tree``, ``ade_dfl_enc`` and ``ade_dfl_dec`` at
-  the default build.
+- A layout of the whole block at either build, or of ``ade_dfl_ctl``,
+  ``ade_dfl_tree``, ``ade_dfl_enc`` and ``ade_dfl_dec`` at the default
+  build.
 - The free form of the equivalence check for ``ade_dfl_enc`` and
   ``ade_dfl_dec``, whose checks with x as a don't-care gave no answer.
 - The gate-level checks of section 8.3 at the default build.
