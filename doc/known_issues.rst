@@ -217,12 +217,13 @@ following table.
        ``make coverage`` runs it only with ``DFL_LONG=1`` and otherwise
        reports the point as NOT RUN without failing. CI does not set it, and
        the point has not been hit in a coverage run yet.
-   * - DEFLATE coverage time
-     - The DEFLATE part of ``make coverage`` took 13 minutes 28 seconds at
-       JOBS=4 on a machine that other jobs kept at a load average of about
-       16, most of it in compiling the two coverage builds, whose largest
-       files hold the coverage setup. The plan allows about 6 minutes at
-       JOBS=8 on an idle machine, and no idle run was made.
+   * - CI time
+     - ``bash .ci/run`` on a clean clone took 1,879 s (31 minutes) on 8
+       cores, with a default-build layout and the DEFLATE long test group
+       running beside it, against an aim of half an hour. Most of the time
+       added with the DEFLATE engine goes into ``make coverage``, whose two
+       DEFLATE coverage builds spend most of their compile time in the
+       largest generated files, which hold the coverage setup.
    * - Proof helpers without a simulation twin
      - To close the induction, the copy engine proof also asserts the
        pointers of its queues, the order of tokens in the token queue, the
