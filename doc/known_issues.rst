@@ -218,9 +218,9 @@ following table.
        reports the point as NOT RUN without failing. CI does not set it, and
        the point has not been hit in a coverage run yet.
    * - CI time
-     - ``bash .ci/run`` on a clean clone took 1,879 s (31 minutes) on 8
-       cores, with a default-build layout and the DEFLATE long test group
-       running beside it, against an aim of half an hour. Most of the time
+     - ``bash .ci/run`` on a clean clone took 1,977 s (33 minutes) on 8
+       otherwise idle cores, against an aim of half an hour. An earlier run
+       of the same checks took 1,879 s. Most of the time
        added with the DEFLATE engine goes into ``make coverage``, whose two
        DEFLATE coverage builds spend most of their compile time in the
        largest generated files, which hold the coverage setup.
