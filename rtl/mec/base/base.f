@@ -1,0 +1,5 @@
+// ============================================================================
+// base.f : memory-encryption controller package
+// ============================================================================
+
+ade_mec_pkg.sv
