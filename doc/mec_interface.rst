@@ -383,8 +383,10 @@ sees the new line.
 
 A write whose line counter is CTR_MAX is refused at its lookup with SLVERR,
 logs COUNTER and makes no memory access and no change. A partial write whose
-check fails is answered SLVERR and writes nothing. Every write that is not
-refused increments the line counter by one, so a data IV is never used twice.
+check fails is answered SLVERR and writes nothing. A write answered OKAY
+increments its line counter by exactly one, and a write answered with an error
+leaves it, so a data IV is never used twice. After a MEM_WRITE error the block
+is locked and the image is not defined (section 5.7).
 
 5.6 The counter tree
 --------------------
