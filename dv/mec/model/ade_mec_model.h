@@ -10,9 +10,9 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <memory>
 #include <set>
 #include <string>
-#include <unordered_map>
 #include <vector>
 
 namespace mec {
@@ -247,6 +247,8 @@ class Crypto {
                 uint8_t mac[7]) const;
 
  private:
+  void xts(uint64_t line, const uint8_t* in, uint8_t* out, bool encrypt) const;
+
   bool aes256_ = false;
   Aes k1_;
   Aes k2_;
@@ -280,8 +282,13 @@ class Model {
   WriteResult write(const Request& request, const std::vector<WriteBeat>& beats,
                     const uint8_t* observed_resp = nullptr);
 
-  // The harness has read STATE as LOCKED: later bursts get SLVERR with STATE
+  // Call once STATE has been read with STATE[3] clear and the state the model
+  // holds (LOCKED, or OFF after a zeroize). The window after a lock or a
+  // zeroize, in which a burst may still have been answered as before, then
+  // ends, and later bursts get SLVERR with STATE. note_locked is the same.
+  void note_settled();
   void note_locked();
+  bool irq() const;
 
   // Memory errors
   void arm_fault(const MemFault& fault);
@@ -290,6 +297,7 @@ class Model {
   // State and layout
   int state() const { return state_; }
   bool locked() const { return state_ == ST_LOCKED; }
+  bool keys_live() const { return keys_live_; }
   uint64_t lines() const { return uint64_t{1} << cfg_.lines_log; }
   int levels() const;
   uint64_t nodes(int level) const;
@@ -301,7 +309,7 @@ class Model {
   uint64_t parent_counter(const NodeId& node) const;
   const Crypto& crypto() const { return crypto_; }
 
-  // True while the tree is exact: no node has been evicted since INIT
+  // True while no node can have been evicted since INIT
   bool exact_tree() const { return !evict_regime_; }
 
   // Memory image of the model. expected() gives the 64-byte piece at a
@@ -310,6 +318,9 @@ class Model {
   // LOCKED.
   bool expected(uint64_t addr, Chunk& out) const;
   std::map<uint64_t, Chunk> image() const;
+
+  // FLUSH command, then image()
+  std::map<uint64_t, Chunk> flush_image();
 
   // Compares the harness memory with the image after FLUSH_DONE. With an
   // exact tree every defined byte must match. Otherwise data lines, the MAC
@@ -364,27 +375,36 @@ class Model {
     bool dirty = false;
   };
 
-  struct Outcome;
+  // Outcomes the specification allows for one burst
+  enum Variant : int { kPrimary = 0, kSoftFail = 1, kLockAnswer = 2 };
 
   // Requests
-  bool serve_read(const Request& request, uint64_t line, ReadResult& result, bool fail_node,
-                  bool lock_answer);
-  bool serve_write(const Request& request, const std::vector<WriteBeat>& beats, uint64_t line,
-                   WriteResult& result, bool fail_node, bool lock_answer);
-  int check_request(const Request& request) const;
+  std::vector<int> variants() const;
+  void serve_read(const Request& request, ReadResult& result, int variant);
+  void serve_write(const Request& request, const std::vector<WriteBeat>& beats,
+                   WriteResult& result, int variant);
+  ReadResult read_zeroize_window(const Request& request, const std::vector<ReadBeat>* observed);
+  WriteResult write_zeroize_window(const Request& request, const std::vector<WriteBeat>& beats,
+                                   const uint8_t* observed_resp);
+  bool admit(const Request& request, int variant, uint8_t& resp, ErrorEvent& error);
+  void count_uncertain(int code);
+  int check_request(const Request& request, bool as_ready) const;
+  void fail_request(int code, const Request& request, uint8_t& resp);
+  bool load_line(uint64_t line, uint64_t counter, Line& plain, ErrorEvent& error);
 
   // Tree
-  int lookup(uint64_t line, bool fail_node, ErrorEvent& error);
-  int fetch(const NodeId& node, ErrorEvent& error);
-  NodeState& node_state(const NodeId& node);
-  const NodeState* find_node(const NodeId& node) const;
-  uint64_t parent_counter_value(const NodeId& node) const;
-  void bump_parent(const NodeId& node, bool& at_limit);
+  bool lookup(uint64_t line, bool soft_fail, ErrorEvent& error);
+  bool fetch(const NodeId& node, bool soft_fail, ErrorEvent& error);
+  std::array<uint64_t, 8> node_counters(const NodeId& node) const;
   void flush_tree();
   void write_node_image(const NodeId& node);
   bool fault_hits(int kind, bool write, uint64_t addr);
+  void clear_tree();
+  void wipe_keys();
 
   // Memory image
+  bool node_at(uint64_t addr, NodeId& node) const;
+  Chunk& chunk_for_write(uint64_t addr);
   void image_write(uint64_t addr, const uint8_t* bytes, size_t length);
   void image_read(uint64_t addr, uint8_t* bytes, size_t length) const;
   Line init_node_image(const NodeId& node) const;
@@ -394,9 +414,9 @@ class Model {
   void init();
   void zeroize();
   void raise(const ErrorEvent& error);
+  void clear_errors();
   void lock();
   bool config_valid() const;
-  void clear_tree();
 
   Build build_;
   Config regs_;
@@ -407,9 +427,10 @@ class Model {
   bool keys_live_ = false;
   Crypto crypto_;
 
-  std::unordered_map<uint64_t, uint64_t> line_counters_;
+  // Tree as the block holds it
   std::map<NodeId, NodeState> nodes_;
   std::vector<uint64_t> roots_;
+  std::vector<uint64_t> roots_checked_;
   std::set<NodeId> cached_;
   std::set<NodeId> fetched_;
   std::map<NodeId, int> soft_failed_;
@@ -418,22 +439,23 @@ class Model {
 
   std::map<uint64_t, Chunk> image_;
   bool init_image_ = false;
-  bool image_valid_ = false;
-
   std::vector<MemFault> faults_;
 
+  // Windows after a lock or a zeroize in which more than one outcome is allowed
   bool lock_window_ = false;
-  bool locked_seen_ = false;
+  bool zeroize_window_ = false;
+  bool settled_ = true;
+  bool in_window_ = false;
+  std::shared_ptr<Model> before_zeroize_;
 
   ErrorEvent log_;
   bool log_exact_ = true;
   uint32_t err_count_[10] = {};
   uint32_t err_count_max_[10] = {};
   uint32_t decerr_count_ = 0;
+  uint32_t decerr_count_max_ = 0;
   uint32_t cnt_reads_ = 0;
   uint32_t cnt_writes_ = 0;
-  uint32_t cnt_reads_max_ = 0;
-  uint32_t cnt_writes_max_ = 0;
   uint32_t irq_enable_ = 0;
   uint32_t irq_status_ = 0;
 };
