@@ -711,18 +711,31 @@ new nonce. The memory image of the region cannot be used again.
 11 Reset
 ========
 
-There is one clock domain, so a reset resets the whole block. While ``rst_n``
-is low every valid and every ready output is low, ``irq`` is low, and no port
-accepts a transfer. A reset drops every request, walk and write-back, clears
-the keys, the root counters and the loaded marks, and sets every register to
-its reset value, so the block is OFF. The memory behind the master port must
-be reset with the block, as AXI requires, and the image is then unusable
-until a new INIT.
+There is one clock domain, so a reset resets the whole block. A reset drops
+every request, walk and write-back, clears the keys, the root counters and the
+loaded marks, and sets every register to its reset value, so the block is OFF.
+While ``rst_n`` is low no port accepts a transfer. Each port behaves as listed
+in the following table.
+
+=========  ====================================================================
+Port       During and after reset
+=========  ====================================================================
+host       ``host_awready``, ``host_wready``, ``host_arready``,
+           ``host_bvalid`` and ``host_rvalid`` are low in reset. Bursts in
+           flight are dropped without a response.
+register   the AXI4-Lite readies and valids are low in reset, and a write in
+           flight is lost
+key        ``key_ready`` is low in reset, and the loaded keys are lost
+memory     every valid and ready is low in reset, and transactions in flight
+           are abandoned. The memory must be reset with the block, as AXI
+           requires, and the image is then unusable until a new INIT.
+interrupt  ``irq`` is low in reset and after it, since IRQ_STATUS resets to 0
+=========  ====================================================================
 
 The ready outputs of the host, register and key ports rise within 2 cycles of
-the release. A transfer offered in the first cycle after the release waits for
-them and is then served as usual: a host burst is answered SLVERR and logs
-STATE, because the block is OFF.
+the release, and ``mem_bready`` rises with them. A transfer offered in the
+first cycle after the release waits for them and is then served as usual: a
+host burst is answered SLVERR and logs STATE, because the block is OFF.
 
 12 Targets
 ==========
