@@ -531,19 +531,17 @@ void Model::image_write(uint64_t addr, const uint8_t* bytes, size_t length) {
 
 // Bytes the model never saw written read as zero
 void Model::image_read(uint64_t addr, uint8_t* bytes, size_t length) const {
-  for (size_t i = 0; i < length; ++i) {
-    const uint64_t byte_addr = addr + i;
-    const uint64_t base = byte_addr & ~uint64_t{63};
-    const int offset = static_cast<int>(byte_addr & 63);
-    auto found = image_.find(base);
-    NodeId node;
-    if (found != image_.end()) {
-      bytes[i] = (found->second.known >> offset) & 1 ? found->second.bytes[offset] : 0;
-    } else if (init_image_ && node_at(base, node)) {
-      bytes[i] = init_node_image(node)[offset];
-    } else {
-      bytes[i] = 0;
+  size_t done = 0;
+  while (done < length) {
+    const uint64_t base = (addr + done) & ~uint64_t{63};
+    const size_t offset = static_cast<size_t>((addr + done) & 63);
+    const size_t take = std::min(length - done, 64 - offset);
+    Chunk chunk = peek(base);
+    for (size_t i = 0; i < take; ++i) {
+      const size_t position = offset + i;
+      bytes[done + i] = (chunk.known >> position) & 1 ? chunk.bytes[position] : 0;
     }
+    done += take;
   }
 }
 

@@ -4,6 +4,7 @@
 
 #include <openssl/evp.h>
 
+#include <array>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -492,6 +493,39 @@ void check_thrash(const mec::Build& build) {
     reads_ok = reads_ok && beats_equal(bench.read_line(line), expected_line);
   }
   expect(reads_ok, "reads after the thrash");
+
+  // Memory whose chain above line 0 was written back once more than the model
+  // did, as an eviction before the flush would leave it
+  for (int n = 0; n < 50; ++n) bench.write_line(g_random() % 4096, random_line());
+  auto memory = model.flush_image();
+  auto counters_of = [&](uint64_t addr) {
+    std::array<uint64_t, 8> counters{};
+    for (int k = 0; k < 8; ++k) {
+      for (int b = 0; b < 7; ++b) {
+        counters[k] |= static_cast<uint64_t>(memory[addr].bytes[7 * k + b]) << (8 * b);
+      }
+    }
+    return counters;
+  };
+  const int top = model.levels() - 1;
+  const uint64_t root = model.parent_counter({top, 0}) + 1;
+  uint64_t parent = root;
+  for (int level = top; level >= 0; --level) {
+    const uint64_t addr = model.node_addr(level, 0);
+    auto counters = counters_of(addr);
+    if (level > 0) counters[0] += 1;
+    memory[addr].bytes = model.seal_node({level, 0}, counters.data(), parent);
+    parent = counters[0];
+  }
+  expect(model.check_image(image_reader(memory)).empty(), "image with an extra write-back chain");
+  expect(model.parent_counter({top, 0}) == root &&
+             model.parent_counter({0, 0}) == counters_of(model.node_addr(1, 0))[0],
+         "parent counters taken from memory");
+  const mec::Line after = random_line();
+  bench.write_line(0, after);
+  expect(beats_equal(bench.read_line(0), after), "line 0 after the adoption");
+  const auto next = model.flush_image();
+  expect(model.check_image(image_reader(next)).empty(), "next flush after the adoption");
 }
 
 }  // namespace
