@@ -76,7 +76,10 @@ The common library (rtl/common) holds the RAM wrappers ade_ram_1r1w and
 ade_ram_1rw, the FIFO ade_fifo, the skid buffer ade_skid, the reset
 synchronizer ade_rst_sync, the slot sweep and zeroize clear sequencer
 ade_slot_clear shared by the AES core and the GHASH unit, the macro
-simulation models and the checker bound into ade_fifo and ade_skid. It also
+simulation models and the checker bound into ade_fifo and ade_skid. The AES
+leaf modules ade_aes_sbox and ade_aes_mix and the multiplier ade_ghash_mul
+are placed there too, because the memory-encryption controller instantiates
+them as well. It also
 holds two parts that the control units of both blocks use. The AXI4-Lite
 port ade_axil_port holds the channel handshakes, the write address and data
 registers and the read data register, and gives the unit one write and one

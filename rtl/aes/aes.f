@@ -1,5 +1,3 @@
-ade_aes_sbox.sv
-ade_aes_mix.sv
 ade_aes_round.sv
 ade_aes_rkey.sv
 ade_aes_keyexp.sv

@@ -11,3 +11,6 @@ ade_ram_1r1w.sv
 ade_ram_1rw.sv
 ade_fifo.sv
 ade_slot_clear.sv
+ade_aes_sbox.sv
+ade_aes_mix.sv
+ade_ghash_mul.sv

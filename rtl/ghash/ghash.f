@@ -1,4 +1,3 @@
-ade_ghash_mul.sv
 ade_ghash_lanes.sv
 ade_ghash_pow.sv
 ade_ghash.sv
