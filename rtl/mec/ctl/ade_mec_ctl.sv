@@ -113,6 +113,8 @@ module ade_mec_ctl
   logic       init_request;
   logic       init_accept;
   logic       init_finish;
+  logic       setup_abort;
+  logic       keys_release;
   logic       init_done;
   logic       flush_done;
 
@@ -141,6 +143,10 @@ module ade_mec_ctl
 
   assign lock_now = !hold && lock_cause &&
                     ((state_q == ST_INIT) || (state_q == ST_READY) || (state_q == ST_FLUSH));
+
+  // A lock during INIT ends the key setup as a zeroize does
+  assign setup_abort = zeroize_start || lock_now;
+  assign keys_release = init_finish || lock_now;
 
   assign init_request = cmd_init && !cmd_zeroize;
   assign flush_go = cmd_flush && !hold && !lock_now && (state_q == ST_READY);
@@ -224,7 +230,7 @@ module ade_mec_ctl
       .key_data    (key_data),
       .open        (open),
       .clear       (zeroize_start),
-      .consumed    (init_finish),
+      .consumed    (keys_release),
       .data_base   (cfg.data_base),
       .meta_base   (cfg.meta_base),
       .lines_log   (cfg.lines_log),
@@ -251,7 +257,7 @@ module ade_mec_ctl
   ade_mec_ctl_init u_init (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (zeroize_start),
+      .clear           (setup_abort),
       .start           (init_accept),
       .keys_256        (keys_256),
       .k1              (k1),
