@@ -144,9 +144,21 @@ module ade_mec_ctl
   assign lock_now = !hold && lock_cause &&
                     ((state_q == ST_INIT) || (state_q == ST_READY) || (state_q == ST_FLUSH));
 
-  // A lock during INIT ends the key setup as a zeroize does
-  assign setup_abort = zeroize_start || lock_now;
-  assign keys_release = init_finish || lock_now;
+  // Secrets are wiped a cycle after the zeroize command, from a register, so
+  // the command decode and the lock causes drive no wide clear. A lock during
+  // INIT ends the key setup as a zeroize does.
+  logic wipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wipe_q <= 1'b0;
+    end else begin
+      wipe_q <= zeroize_start;
+    end
+  end
+
+  assign setup_abort = wipe_q || (state_q == ST_LOCKED);
+  assign keys_release = setup_abort || init_finish;
 
   assign init_request = cmd_init && !cmd_zeroize;
   assign flush_go = cmd_flush && !hold && !lock_now && (state_q == ST_READY);
@@ -230,7 +242,7 @@ module ade_mec_ctl
       .key_data    (key_data),
       .open        (open),
       .clear       (zeroize_start),
-      .consumed    (keys_release),
+      .wipe        (keys_release),
       .data_base   (cfg.data_base),
       .meta_base   (cfg.meta_base),
       .lines_log   (cfg.lines_log),
@@ -254,6 +266,14 @@ module ade_mec_ctl
   logic init_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Setup writes leave only in INIT with no zeroize, so none lands after a
+  // unit has cleared its keys.
+  logic setup_live;
+  logic init_rk_valid;
+  logic init_hpow_valid;
+
+  assign setup_live = (state_q == ST_INIT) && !zeroize_q;
+
   ade_mec_ctl_init u_init (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -264,9 +284,9 @@ module ade_mec_ctl
       .k2              (k2),
       .k3              (k3),
       .nonce           (nonce),
-      .rk_write_valid  (ctl_xts_rk_write_valid),
+      .rk_write_valid  (init_rk_valid),
       .rk_write        (ctl_xts_rk_write),
-      .hpow_write_valid(ctl_mac_hpow_write_valid),
+      .hpow_write_valid(init_hpow_valid),
       .hpow_write      (ctl_mac_hpow_write),
       .busy            (init_busy),
       .finish          (init_finish)
@@ -331,11 +351,14 @@ module ade_mec_ctl
   // Outputs
   // ==========================================================================
 
-  assign ctl_state            = state_q;
-  assign ctl_cfg              = cfg;
-  assign ctl_zeroize          = zeroize_q;
-  assign ctl_xts_key_256      = keys_256;
-  assign ctl_tree_init_start  = init_start_q;
-  assign ctl_tree_flush_start = flush_start_q;
+  assign ctl_xts_rk_write_valid   = init_rk_valid && setup_live;
+  assign ctl_mac_hpow_write_valid = init_hpow_valid && setup_live;
+
+  assign ctl_state                = state_q;
+  assign ctl_cfg                  = cfg;
+  assign ctl_zeroize              = zeroize_q;
+  assign ctl_xts_key_256          = keys_256;
+  assign ctl_tree_init_start      = init_start_q;
+  assign ctl_tree_flush_start     = flush_start_q;
 
 endmodule

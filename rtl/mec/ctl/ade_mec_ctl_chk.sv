@@ -12,62 +12,62 @@ module ade_mec_ctl_chk
     input logic rst_n,
 
     // Ports
-    input logic                    s_axil_awready,
-    input logic                    s_axil_wready,
-    input logic                    s_axil_arready,
-    input logic                    key_ready,
-    input mec_state_e              ctl_state,
-    input mec_cfg_t                ctl_cfg,
-    input logic                    ctl_zeroize,
-    input logic                    ctl_xts_rk_write_valid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wready,
+    input logic        s_axil_arready,
+    input logic        key_ready,
+    input mec_state_e  ctl_state,
+    input mec_cfg_t    ctl_cfg,
+    input logic        ctl_zeroize,
+    input logic        ctl_xts_rk_write_valid,
     // Only the selects and rounds of the setup writes are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input rk_write_t               ctl_xts_rk_write,
-    input hpow_write_t             ctl_mac_hpow_write,
+    input rk_write_t   ctl_xts_rk_write,
+    input hpow_write_t ctl_mac_hpow_write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    ctl_xts_key_256,
-    input logic                    ctl_mac_hpow_write_valid,
-    input logic                    ctl_tree_init_start,
-    input logic                    tree_ctl_init_done,
-    input logic                    ctl_tree_flush_start,
-    input logic                    tree_ctl_flush_done,
-    input logic                    xts_ctl_zeroized,
-    input logic                    mac_ctl_zeroized,
-    input logic                    req_ctl_zeroized,
-    input logic                    tree_ctl_zeroized,
-    input logic                    host_ctl_err_valid,
-    input logic                    req_ctl_err_valid,
-    input logic                    tree_ctl_err_valid,
+    input logic        ctl_xts_key_256,
+    input logic        ctl_mac_hpow_write_valid,
+    input logic        ctl_tree_init_start,
+    input logic        tree_ctl_init_done,
+    input logic        ctl_tree_flush_start,
+    input logic        tree_ctl_flush_done,
+    input logic        xts_ctl_zeroized,
+    input logic        mac_ctl_zeroized,
+    input logic        req_ctl_zeroized,
+    input logic        tree_ctl_zeroized,
+    input logic        host_ctl_err_valid,
+    input logic        req_ctl_err_valid,
+    input logic        tree_ctl_err_valid,
     // Only the codes of the error events are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input err_event_t              host_ctl_err,
-    input err_event_t              req_ctl_err,
-    input err_event_t              tree_ctl_err,
+    input err_event_t  host_ctl_err,
+    input err_event_t  req_ctl_err,
+    input err_event_t  tree_ctl_err,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Internal
-    input logic                    ports_enable_q,
-    input mec_state_e              state_q,
-    input logic                    zeroize_q,
-    input logic                    zeroize_done_q,
-    input logic                    zeroize_start,
-    input logic                    zeroize_done_set,
-    input logic                    zeroize_end,
-    input logic                    hold,
-    input logic                    open,
-    input logic                    cmd_zeroize,
-    input logic                    lock_now,
-    input logic                    init_request,
-    input logic                    init_accept,
-    input logic                    init_finish,
-    input logic                    init_busy,
-    input logic                    flush_go,
-    input logic       [KEY_W-1:0]  k1,
-    input logic       [KEY_W-1:0]  k2,
-    input logic       [KEY_W-1:0]  k3,
-    input logic       [BLK_W-1:0]  nonce,
-    input logic       [      3:0]  loaded,
-    input logic       [      1:0]  key_errors
+    input logic                   ports_enable_q,
+    input mec_state_e             state_q,
+    input logic                   zeroize_q,
+    input logic                   zeroize_done_q,
+    input logic                   zeroize_start,
+    input logic                   zeroize_done_set,
+    input logic                   zeroize_end,
+    input logic                   hold,
+    input logic                   open,
+    input logic                   cmd_zeroize,
+    input logic                   lock_now,
+    input logic                   init_request,
+    input logic                   init_accept,
+    input logic                   init_finish,
+    input logic                   init_busy,
+    input logic                   flush_go,
+    input logic       [KEY_W-1:0] k1,
+    input logic       [KEY_W-1:0] k2,
+    input logic       [KEY_W-1:0] k3,
+    input logic       [BLK_W-1:0] nonce,
+    input logic       [      3:0] loaded,
+    input logic       [      1:0] key_errors
 );
 
   localparam int AGE_W = $clog2(ZEROIZE_CYCLES + 1);
@@ -103,16 +103,25 @@ module ade_mec_ctl_chk
     (state_q inside {ST_OFF, ST_INIT, ST_READY, ST_FLUSH, ST_LOCKED}) && (ctl_state == state_q));
 
   a_state_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q != $past(state_q)) |-> step_allowed($past(state_q), state_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != $past(
+      state_q
+  )) |-> step_allowed(
+      $past(state_q), state_q
+  ));
 
   a_off_by_zeroize :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q == ST_OFF) && ($past(state_q) != ST_OFF) |-> $past(zeroize_end));
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_OFF) && ($past(
+      state_q
+  ) != ST_OFF) |-> $past(
+      zeroize_end
+  ));
 
   a_init_by_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q == ST_INIT) && ($past(state_q) != ST_INIT) |-> $past(init_accept));
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_INIT) && ($past(
+      state_q
+  ) != ST_INIT) |-> $past(
+      init_accept
+  ));
 
   a_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(ctl_cfg) |-> $past(open));
@@ -132,7 +141,9 @@ module ade_mec_ctl_chk
 
   a_flush_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctl_tree_flush_start |-> (state_q == ST_FLUSH) && $past(flush_go));
+    ctl_tree_flush_start |-> (state_q == ST_FLUSH) && $past(
+      flush_go
+  ));
 
   a_init_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,8 +166,12 @@ module ade_mec_ctl_chk
 
   a_setup_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctl_xts_rk_write_valid || ctl_mac_hpow_write_valid || init_busy) |->
-      (state_q == ST_INIT) && !zeroize_q);
+    (ctl_xts_rk_write_valid || ctl_mac_hpow_write_valid) |-> (state_q == ST_INIT) && !zeroize_q);
+
+  a_setup_busy_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> (state_q == ST_INIT) || $past(
+      state_q == ST_INIT
+  ));
 
   // Round keys of one schedule arrive in round order, 0 to the last round,
   // and every schedule and every power is written before the tree starts.
@@ -201,8 +216,9 @@ module ade_mec_ctl_chk
 
   // The key store is empty once the setup has used it
   a_keys_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(init_finish) |-> (k1 == '0) && (k2 == '0) && (k3 == '0) && (nonce == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      init_finish
+  ) |-> (k1 == '0) && (k2 == '0) && (k3 == '0) && (nonce == '0));
 
   // ==========================================================================
   // Zeroize
@@ -231,18 +247,29 @@ module ade_mec_ctl_chk
     (ctl_zeroize == zeroize_q) && (!zeroize_q || !open));
 
   a_zeroize_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) hold && !zeroize_end |=> state_q == $past(
+      state_q
+  ));
+
+  // The marks go in the first cycle of a zeroize, the key values in the next
+  a_zeroize_clears_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold && !zeroize_end |=> state_q == $past(state_q));
+    zeroize_q |-> (loaded == 4'h0) && !ctl_xts_key_256);
 
   a_zeroize_clears_keys :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    zeroize_q |-> (k1 == '0) && (k2 == '0) && (k3 == '0) && (nonce == '0) && (loaded == 4'h0) &&
-      !ctl_xts_key_256);
+  assert property (@(posedge clk) disable iff (!rst_n) zeroize_q && $past(
+      zeroize_q
+  ) |-> (k1 == '0) && (k2 == '0) && (k3 == '0) && (nonce == '0));
 
   a_zeroize_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    zeroize_q |-> !ctl_xts_rk_write_valid && !ctl_mac_hpow_write_valid && !init_busy &&
+    zeroize_q |-> !ctl_xts_rk_write_valid && !ctl_mac_hpow_write_valid &&
       !ctl_tree_init_start && !ctl_tree_flush_start);
+
+  a_setup_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) zeroize_q && $past(
+      zeroize_q
+  ) |-> !init_busy);
 
   // ==========================================================================
   // Unit reports

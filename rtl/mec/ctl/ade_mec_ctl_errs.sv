@@ -104,12 +104,15 @@ module ade_mec_ctl_errs
       end
     end
 
-    assign sum = {1'b0, clear ? 32'd0 : count_q} + 33'(add);
+    // The clear selects late, so the command decode does not feed the adder
+    assign sum = {1'b0, count_q} + 33'(add);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (clear || (add != '0)) begin
+      end else if (clear) begin
+        count_q <= 32'(add);
+      end else if (add != '0) begin
         count_q <= sum[32] ? '1 : sum[31:0];
       end
     end

@@ -19,7 +19,7 @@ module ade_mec_ctl_keys
     // Block state
     input logic                   open,
     input logic                   clear,
-    input logic                   consumed,
+    input logic                   wipe,
     input logic [     BASE_W-1:0] data_base,
     input logic [     BASE_W-1:0] meta_base,
     input logic [LINES_LOG_W-1:0] lines_log,
@@ -171,26 +171,31 @@ module ade_mec_ctl_keys
   // Key registers
   // ==========================================================================
 
-  // Zeroize clears everything, a key written in its cycle too. The key values
-  // stay after an accepted INIT until the setup sequence has used them.
+  // A zeroize clears the marks in the cycle after its command and the values
+  // a cycle later, from a register, so the command decode drives no wide
+  // clear. A key written in the cycle of the command is wiped with the
+  // others. The values also go once the setup sequence has used them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= '0;
+      size_q   <= '0;
+    end else if (clear) begin
+      loaded_q <= '0;
+      size_q   <= '0;
+    end else begin
+      loaded_q <= init_accept ? 4'h0 : loaded_now;
+      size_q   <= size_now;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       k1_q        <= '0;
       k2_q        <= '0;
       k3_q        <= '0;
       nonce_q     <= '0;
-      loaded_q    <= '0;
-      size_q      <= '0;
       xts_equal_q <= 1'b1;
-    end else if (clear) begin
-      k1_q        <= '0;
-      k2_q        <= '0;
-      k3_q        <= '0;
-      nonce_q     <= '0;
-      loaded_q    <= '0;
-      size_q      <= '0;
-      xts_equal_q <= 1'b1;
-    end else if (consumed) begin
+    end else if (wipe) begin
       k1_q        <= '0;
       k2_q        <= '0;
       k3_q        <= '0;
@@ -202,8 +207,6 @@ module ade_mec_ctl_keys
       if (store_sel[KEY_K3]) k3_q <= key_in;
       if (store_sel[KEY_NONCE]) nonce_q <= key_data[BLK_W-1:0];
       if (store_sel[KEY_K1] || store_sel[KEY_K2]) xts_equal_q <= key_match;
-      size_q   <= size_now;
-      loaded_q <= init_accept ? 4'h0 : loaded_now;
     end
   end
 
