@@ -69,6 +69,8 @@ module ade_mec_ctl_regs
 );
 
   localparam int WORD_W = AXIL_ADDR_W - 2;
+  localparam int BASE_LO_W = AXIL_DATA_W - 12;
+  localparam int BASE_HI_W = BASE_W - BASE_LO_W;
   localparam int TRAFFIC = 5;
 
   localparam logic [31:0] BuildValue = {
@@ -166,13 +168,13 @@ module ade_mec_ctl_regs
       cfg_q.lock_on_fail <= 1'b0;
     end else if (write_cfg) begin
       case (write_word)
-        word_of(REG_DATA_BASE_LO): cfg_q.data_base[19:0] <= write_data[31:12];
-        word_of(REG_DATA_BASE_HI): cfg_q.data_base[27:20] <= write_data[7:0];
-        word_of(REG_META_BASE_LO): cfg_q.meta_base[19:0] <= write_data[31:12];
-        word_of(REG_META_BASE_HI): cfg_q.meta_base[27:20] <= write_data[7:0];
-        word_of(REG_LINES_LOG):    cfg_q.lines_log <= write_data[LINES_LOG_W-1:0];
+        word_of(REG_DATA_BASE_LO): cfg_q.data_base[BASE_LO_W-1:0] <= write_data[31:12];
+        word_of(REG_DATA_BASE_HI): cfg_q.data_base[BASE_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+        word_of(REG_META_BASE_LO): cfg_q.meta_base[BASE_LO_W-1:0] <= write_data[31:12];
+        word_of(REG_META_BASE_HI): cfg_q.meta_base[BASE_W-1:BASE_LO_W] <= write_data[BASE_HI_W-1:0];
+        word_of(REG_LINES_LOG): cfg_q.lines_log <= write_data[LINES_LOG_W-1:0];
         word_of(REG_LOCK_ON_FAIL): cfg_q.lock_on_fail <= write_data[0];
-        default:                   ;
+        default: ;
       endcase
     end
   end
