@@ -154,12 +154,15 @@ the acknowledgements must all be high within ZEROIZE_CYCLES - 2 cycles of
 Errors
 ------
 
-Every error event is counted, up to three of one code from the units and two
-KEY errors in one cycle, and each counter saturates at 2^32 - 1. The log
-takes the first error after reset or ERR_CLEAR. Of several errors in one
-cycle the lowest code is logged, and of equal codes the request unit's
-event, then the tree unit's, then the host port's. IRQ_STATUS.ERROR is set
-in the cycle after any error, and DECERR only counts.
+The error events of the request unit, the tree unit and the host port are
+taken into a register before they are counted and logged, so the counters
+start from flops. The lock decision uses the events as they arrive. Every
+error event is counted, up to three of one code from the units and two KEY
+errors in one cycle, and each counter saturates at 2^32 - 1. The log takes
+the first error after reset or ERR_CLEAR. Of several errors in one cycle the
+lowest code is logged, and of equal codes the request unit's event, then the
+tree unit's, then the host port's. The count, the log and IRQ_STATUS.ERROR
+change two cycles after an event arrives, and DECERR only counts.
 
 Reset
 -----

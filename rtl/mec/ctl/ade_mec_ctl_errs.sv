@@ -35,18 +35,35 @@ module ade_mec_ctl_errs
   // Events of this cycle
   // ==========================================================================
 
+  // The unit events are taken into a register first, so the counters and the
+  // log start from flops. The KEY errors come from a register already.
+  localparam int UNITS = 3;
+
+  logic       [UNITS-1:0] unit_valid_q;
+  err_event_t             unit_event_q [UNITS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_valid_q <= '0;
+      for (int src = 0; src < UNITS; src++) unit_event_q[src] <= '0;
+    end else begin
+      unit_valid_q    <= {host_err_valid, tree_err_valid, req_err_valid};
+      unit_event_q[0] <= req_err_valid ? req_err : '0;
+      unit_event_q[1] <= tree_err_valid ? tree_err : '0;
+      unit_event_q[2] <= host_err_valid ? host_err : '0;
+    end
+  end
+
   // Sources in tie order: the request unit, the tree unit, the host port,
   // then the KEY errors of this unit.
   logic       [SOURCES-1:0] event_valid;
   err_event_t               events      [SOURCES];
 
   always_comb begin
-    event_valid[0]       = req_err_valid;
-    events[0]            = req_err;
-    event_valid[1]       = tree_err_valid;
-    events[1]            = tree_err;
-    event_valid[2]       = host_err_valid;
-    events[2]            = host_err;
+    for (int src = 0; src < UNITS; src++) begin
+      event_valid[src] = unit_valid_q[src];
+      events[src]      = unit_event_q[src];
+    end
     event_valid[SRC_KEY] = (key_errors != 2'd0);
     events[SRC_KEY]      = '0;
     events[SRC_KEY].code = ERR_KEY;
