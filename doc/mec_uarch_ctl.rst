@@ -115,15 +115,7 @@ the buses.
 When every run and job is done, the unit pulses ``ctl_tree_init_start`` and
 wipes K1, K2, K3, the nonce, KM and H, which the block no longer needs. The
 setup writes leave only in INIT with no zeroize, so none reaches a unit
-that has cleared its keys. The setup takes the cycles of the following
-table, from the cycle the INIT command acts to ``ctl_tree_init_start``.
-
-=========  ==============
-Keys       Cycles
-=========  ==============
-128-bit    103
-256-bit    157
-=========  ==============
+that has cleared its keys.
 
 Block State
 -----------
@@ -163,6 +155,27 @@ the first error after reset or ERR_CLEAR. Of several errors in one cycle the
 lowest code is logged, and of equal codes the request unit's event, then the
 tree unit's, then the host port's. The count, the log and IRQ_STATUS.ERROR
 change two cycles after an event arrives, and DECERR only counts.
+
+Timing
+------
+
+The latencies of the unit are listed in the following table, in cycles
+from the cycle of the cause.
+
+==================================================  ============================
+Figure                                              Cycles
+==================================================  ============================
+register read, address taken to data valid          1
+register write, both channels taken to effect       1
+CMD write acting to the new ``ctl_state``           1
+unit error event to the lock                        1
+unit error event to its count, log and ERROR bit    2
+KEY cause to its count, log and ERROR bit           2
+INIT command to ``ctl_tree_init_start``             103 (128-bit), 157 (256-bit)
+ZEROIZE command to ``ctl_zeroize`` and the marks    1
+ZEROIZE command to the key values wiped             2
+last acknowledgement to ZEROIZE_DONE                1
+==================================================  ============================
 
 Reset
 -----
