@@ -207,6 +207,7 @@ a_flush_start, a_init_start     engine start pulses in their states
 a_init_only_open                INIT accepted only while open
 a_init_clears_marks             loaded marks clear after an accepted INIT
 a_init_refusal_logged           a refused INIT raises KEY
+a_key_drop_logged               a dropped key write raises KEY
 a_setup_in_init                 setup writes only in INIT with no zeroize
 a_setup_busy_in_init            the setup runs only in INIT
 a_rk_in_order                   round keys of each schedule in round order,
@@ -228,8 +229,9 @@ a_setup_stopped                 setup idle from the second zeroize cycle
 a_acks_in_zeroize               acknowledgements only while ``ctl_zeroize``
 a_host_codes, a_req_codes,      each unit reports only its own error codes
 a_tree_codes
-a_init_done_owed,               done pulses only in their states, in LOCKED
-a_flush_done_owed               or during a zeroize
+a_init_done_owed,               done pulses only after a start of their
+a_flush_done_owed               engine, once, in their states, in LOCKED or
+                                during a zeroize
 a_start_idle                    the setup starts only when idle
 a_aes_one_run, a_mul_one_job    one AES run and one multiply at a time
 a_aes_done_issued               an AES result only for an issued run

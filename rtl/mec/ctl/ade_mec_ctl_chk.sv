@@ -15,6 +15,7 @@ module ade_mec_ctl_chk
     input logic        s_axil_awready,
     input logic        s_axil_wready,
     input logic        s_axil_arready,
+    input logic        key_valid,
     input logic        key_ready,
     input mec_state_e  ctl_state,
     input mec_cfg_t    ctl_cfg,
@@ -294,13 +295,36 @@ module ade_mec_ctl_chk
     tree_ctl_err_valid |->
       tree_ctl_err.code inside {ERR_NODE_MAC, ERR_PARENT, ERR_MEM_READ, ERR_MEM_WRITE});
 
+  // A done pulse answers a start of its engine, once
+  logic init_owed_q;
+  logic flush_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_owed_q  <= 1'b0;
+      flush_owed_q <= 1'b0;
+    end else if (zeroize_end) begin
+      init_owed_q  <= 1'b0;
+      flush_owed_q <= 1'b0;
+    end else begin
+      if (ctl_tree_init_start) init_owed_q <= 1'b1;
+      else if (tree_ctl_init_done) init_owed_q <= 1'b0;
+      if (ctl_tree_flush_start) flush_owed_q <= 1'b1;
+      else if (tree_ctl_flush_done) flush_owed_q <= 1'b0;
+    end
+  end
+
   a_init_done_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tree_ctl_init_done |-> (state_q inside {ST_INIT, ST_LOCKED}) || zeroize_q);
+    tree_ctl_init_done |-> init_owed_q && ((state_q inside {ST_INIT, ST_LOCKED}) || zeroize_q));
 
   a_flush_done_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tree_ctl_flush_done |-> (state_q inside {ST_FLUSH, ST_LOCKED}) || zeroize_q);
+    tree_ctl_flush_done |-> flush_owed_q && ((state_q inside {ST_FLUSH, ST_LOCKED}) || zeroize_q));
+
+  a_key_drop_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    key_valid && key_ready && !open |=> key_errors != 2'd0);
 
 endmodule
 
