@@ -229,6 +229,9 @@ a_setup_stopped                 setup idle from the second zeroize cycle
 a_acks_in_zeroize               acknowledgements only while ``ctl_zeroize``
 a_host_codes, a_req_codes,      each unit reports only its own error codes
 a_tree_codes
+a_host_fields, a_req_fields,    line errors without node flag or level, node
+a_tree_fields                   errors with the node flag and a level in
+                                range, STATE with index 0
 a_init_done_owed,               done pulses only after a start of their
 a_flush_done_owed               engine, once, in their states, in LOCKED or
                                 during a zeroize

@@ -295,6 +295,22 @@ module ade_mec_ctl_chk
     tree_ctl_err_valid |->
       tree_ctl_err.code inside {ERR_NODE_MAC, ERR_PARENT, ERR_MEM_READ, ERR_MEM_WRITE});
 
+  // Line errors carry a line index, node errors a node index and level, and
+  // STATE carries no index
+  a_host_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_ctl_err_valid |-> !host_ctl_err.node && (host_ctl_err.level == '0) &&
+      ((host_ctl_err.code != ERR_STATE) || (host_ctl_err.index == '0)));
+
+  a_req_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_ctl_err_valid |-> !req_ctl_err.node && (req_ctl_err.level == '0));
+
+  a_tree_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tree_ctl_err_valid |-> tree_ctl_err.node &&
+      (tree_ctl_err.level < LEVEL_W'(MAX_LEVELS)));
+
   // A done pulse answers a start of its engine, once
   logic init_owed_q;
   logic flush_owed_q;
