@@ -137,8 +137,9 @@ command, so lock causes, done pulses, INIT and FLUSH no longer act. The
 loaded marks and the key size clear with the command, and the key values,
 KM, H and the engine registers one cycle later, from a register, so the
 command decode drives no wide clear. ZEROIZE_DONE is set one cycle after the
-four acknowledgements are first all high, and the state returns to OFF once
-they have been and ``mem_ctl_idle`` is high (both can happen in one cycle).
+four acknowledgements are all high with the unit's own wipe done, and the
+state returns to OFF once ZEROIZE_DONE is due and ``mem_ctl_idle`` is high
+(both can happen in one cycle).
 The bound of ZEROIZE_CYCLES is counted from the cycle the command acts, so
 the acknowledgements must all be high within ZEROIZE_CYCLES - 2 cycles of
 ``ctl_zeroize`` rising.

@@ -133,13 +133,14 @@ module ade_mec_ctl
   assign zeroize_start = cmd_zeroize && !zeroize_q;
   assign hold = zeroize_q || cmd_zeroize;
 
-  assign lock_cause = locks(
-      host_ctl_err_valid, host_ctl_err.code, cfg.lock_on_fail
-  ) || locks(
-      req_ctl_err_valid, req_ctl_err.code, cfg.lock_on_fail
-  ) || locks(
-      tree_ctl_err_valid, tree_ctl_err.code, cfg.lock_on_fail
-  );
+  logic host_locks;
+  logic req_locks;
+  logic tree_locks;
+
+  assign host_locks = locks(host_ctl_err_valid, host_ctl_err.code, cfg.lock_on_fail);
+  assign req_locks = locks(req_ctl_err_valid, req_ctl_err.code, cfg.lock_on_fail);
+  assign tree_locks = locks(tree_ctl_err_valid, tree_ctl_err.code, cfg.lock_on_fail);
+  assign lock_cause = host_locks || req_locks || tree_locks;
 
   assign lock_now = !hold && lock_cause &&
                     ((state_q == ST_INIT) || (state_q == ST_READY) || (state_q == ST_FLUSH));
@@ -173,11 +174,11 @@ module ade_mec_ctl
   logic zeroize_done_set;
   logic zeroize_end;
 
-  // The unit's own secrets are cleared in the cycle the command takes effect
+  // The unit's own secrets are gone once the wipe register has acted
   assign zeroize_acks = xts_ctl_zeroized && mac_ctl_zeroized && req_ctl_zeroized &&
                         tree_ctl_zeroized;
-  assign zeroize_done_set = zeroize_q && !zeroize_done_q && zeroize_acks;
-  assign zeroize_end = zeroize_q && (zeroize_done_q || zeroize_acks) && mem_ctl_idle;
+  assign zeroize_done_set = zeroize_q && !wipe_q && !zeroize_done_q && zeroize_acks;
+  assign zeroize_end = zeroize_q && (zeroize_done_q || zeroize_done_set) && mem_ctl_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
