@@ -206,6 +206,8 @@ a_cfg_stable                    the configuration changes only while open
 a_lock_taken, a_lock_causes     every lock cause in a live state locks
 a_flush_start, a_init_start     engine start pulses in their states
 a_init_only_open                INIT accepted only while open
+a_cfg_settled                   no INIT in the cycle after a configuration
+                                change, while the area sums catch up
 a_init_clears_marks             loaded marks clear after an accepted INIT
 a_init_refusal_logged           a refused INIT raises KEY
 a_key_drop_logged               a dropped key write raises KEY

@@ -158,6 +158,11 @@ module ade_mec_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     init_accept |-> init_request && open && !cmd_zeroize);
 
+  // The area sums of the INIT check lag the configuration by a cycle, which
+  // the register port's gap between two writes covers.
+  a_cfg_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(ctl_cfg) |-> !init_request);
+
   a_init_clears_marks :
   assert property (@(posedge clk) disable iff (!rst_n) init_accept |=> loaded == 4'h0);
 

@@ -27,17 +27,17 @@ module ade_mec_ctl_errs
     output logic       [       31:0]       decerr_count
 );
 
-  localparam int SOURCES = 4;
-  localparam int SRC_KEY = 3;
+  localparam int UNITS = 3;
+  localparam int SOURCES = UNITS + 1;
+  localparam int SRC_KEY = UNITS;
   localparam int ADD_W = 3;
 
   // ==========================================================================
-  // Events of this cycle
+  // Events
   // ==========================================================================
 
   // The unit events are taken into a register first, so the counters and the
   // log start from flops. The KEY errors come from a register already.
-  localparam int UNITS = 3;
 
   logic       [UNITS-1:0] unit_valid_q;
   err_event_t             unit_event_q [UNITS];
@@ -116,7 +116,7 @@ module ade_mec_ctl_errs
 
     always_comb begin
       add = (code == int'(ERR_KEY)) ? ADD_W'(key_errors) : '0;
-      for (int src = 0; src < SRC_KEY; src++) begin
+      for (int src = 0; src < UNITS; src++) begin
         add += ADD_W'(event_valid[src] && (events[src].code == err_code_e'(code)));
       end
     end
