@@ -31,7 +31,7 @@ include tools/tools.mk
 export SIM SIM_VERILATE
 
 .PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl synth mutants help \
-        format format-check
+        format format-check model
 
 all: lint elab test
 
@@ -44,6 +44,7 @@ help:
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
 	@echo "make equiv-rtl UNIT=name REF=rev   UNIT from the RTL of REF against the work tree"
+	@echo "make model                Murphi models of the memory-encryption controller (not in CI)"
 	@echo "BLOCK=cte or BLOCK=dfl    limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
@@ -353,3 +354,41 @@ equiv-rtl:
 
 coverage:
 	$(MAKE) -C dv/coverage COV_BLOCKS="$(BLOCK_LIST)"
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+
+# Each Murphi model of model/ is translated by rumur, compiled and checked,
+# with five minutes per model. An error, a deadlock, a failed liveness check
+# or a time-out fails the target. MODEL_DIR must lie outside the repository.
+MODEL_DIR     ?= /tmp/ade_build/model
+MODELS        := mec_ctr mec_msg
+MODEL_TIMEOUT := 300
+
+.PHONY: model
+
+model:
+	@mkdir -p $(MODEL_DIR)
+	@status=0; \
+	for name in $(MODELS); do \
+	  echo "model: $$name"; \
+	  rm -f $(MODEL_DIR)/$$name.summary; \
+	  rumur --quiet --output $(MODEL_DIR)/$$name.c model/$$name.m && \
+	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread || \
+	    { echo "model: $$name does not build"; status=1; continue; }; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  explored=$$(sed -n -E 's/^[[:space:]]*([0-9]+ states, [0-9]+ rules fired).*/\1/p' \
+	    $(MODEL_DIR)/$$name.log | tail -n 1); \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "model: $$name timed out after $(MODEL_TIMEOUT) s"; status=1; \
+	  elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$$name.log; then \
+	    echo "model: $$name failed, see $(MODEL_DIR)/$$name.log"; status=1; \
+	  else \
+	    printf '%-8s %s, %s s\n' $$name "$$explored" $$seconds | \
+	      tee $(MODEL_DIR)/$$name.summary; \
+	  fi; \
+	done; \
+	exit $$status
