@@ -1,0 +1,145 @@
+// ============================================================================
+// ade_mec_xts_inv.sv : inverse AES pipeline for read data beats
+// ============================================================================
+
+module ade_mec_xts_inv
+  import ade_mec_pkg::*;
+#(
+    parameter int RK_COUNT = 15
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic clear,
+    input logic key_256,
+
+    input logic [RK_COUNT-1:0][BLK_W-1:0] k1_keys,
+
+    // Accepted cipher beat
+    input logic       cipher_valid,
+    input ctx_block_t cipher,
+
+    // Tweak reads: whitening, then the output
+    output logic [1:0][ TAG_W-1:0] tweak_tag,
+    output logic [1:0][BEAT_W-1:0] tweak_beat,
+    input  logic [1:0][ BLK_W-1:0] tweak_value,
+
+    output logic       plain_valid,
+    output ctx_block_t plain
+);
+
+  localparam int ROUNDS = RK_COUNT - 1;
+  localparam int LAST_OF_128 = 10;
+  localparam int FIRST_OF_128 = ROUNDS - LAST_OF_128 + 1;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [BEAT_W-1:0] beat;
+  } side_t;
+
+  localparam int SIDE_W = $bits(side_t);
+
+  // ==========================================================================
+  // Stage 0: tweak and last round key
+  // ==========================================================================
+
+  logic              white_valid_q;
+  side_t             white_side_q;
+  logic  [BLK_W-1:0] white_state_q;
+  logic  [BLK_W-1:0] white_key;
+  logic              white_take;
+  logic              white_load;
+
+  assign tweak_tag[0]  = cipher.ctx[TAG_W-1:0];
+  assign tweak_beat[0] = cipher.beat;
+  assign white_key     = key_256 ? k1_keys[ROUNDS] : k1_keys[LAST_OF_128];
+
+  assign white_take    = cipher_valid && !clear;
+  assign white_load    = cipher_valid || white_valid_q || clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      white_valid_q <= 1'b0;
+      white_side_q  <= '0;
+      white_state_q <= '0;
+    end else if (white_load) begin
+      white_valid_q <= white_take;
+      white_side_q  <= white_take ? side_t'{cipher.ctx, cipher.beat} : '0;
+      white_state_q <= white_take ? cipher.block ^ tweak_value[0] ^ white_key : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Rounds
+  // ==========================================================================
+
+  // Position p uses K1 round key 14 - p at both key sizes. AES-256 blocks
+  // enter at position 1, AES-128 blocks at position 5.
+  logic [ROUNDS:0]             round_valid;
+  logic [ROUNDS:0][SIDE_W-1:0] round_side;
+  logic [ROUNDS:0][ BLK_W-1:0] round_state;
+
+  assign round_valid[0] = white_valid_q && key_256;
+  assign round_side[0]  = white_side_q;
+  assign round_state[0] = white_state_q;
+
+  for (genvar position = 1; position <= ROUNDS; position++) begin : g_round
+    logic              enter;
+    logic [SIDE_W-1:0] enter_side;
+    logic [ BLK_W-1:0] enter_state;
+
+    if (position == FIRST_OF_128) begin : g_entry
+      assign enter       = key_256 ? round_valid[position-1] : white_valid_q;
+      assign enter_side  = key_256 ? round_side[position-1] : white_side_q;
+      assign enter_state = key_256 ? round_state[position-1] : white_state_q;
+    end else begin : g_chain
+      assign enter       = round_valid[position-1];
+      assign enter_side  = round_side[position-1];
+      assign enter_state = round_state[position-1];
+    end
+
+    ade_mec_xts_iround #(
+        .SIDE_W(SIDE_W)
+    ) u_round (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .mix_en   (position != ROUNDS),
+        .round_key(k1_keys[ROUNDS-position]),
+        .in_valid (enter),
+        .in_side  (enter_side),
+        .in_state (enter_state),
+        .out_valid(round_valid[position]),
+        .out_side (round_side[position]),
+        .out_state(round_state[position])
+    );
+  end
+
+  // ==========================================================================
+  // Output: tweak XOR
+  // ==========================================================================
+
+  side_t fin_side;
+  logic  fin_take;
+  logic  out_load;
+
+  assign fin_side      = side_t'(round_side[ROUNDS]);
+  assign tweak_tag[1]  = fin_side.ctx[TAG_W-1:0];
+  assign tweak_beat[1] = fin_side.beat;
+
+  assign fin_take      = round_valid[ROUNDS] && !clear;
+  assign out_load      = round_valid[ROUNDS] || plain_valid || clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_valid <= 1'b0;
+      plain       <= '0;
+    end else if (out_load) begin
+      plain_valid <= fin_take;
+      plain <= fin_take ? ctx_block_t
+'{fin_side.ctx, fin_side.beat, round_state[ROUNDS] ^ tweak_value[1]}
+      : '0;
+    end
+  end
+
+endmodule
