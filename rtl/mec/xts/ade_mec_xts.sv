@@ -50,6 +50,23 @@ module ade_mec_xts
   localparam int TWEAK_READS = 4;
 
   // ==========================================================================
+  // Zeroize
+  // ==========================================================================
+
+  // Jobs and beats are dropped from the first cycle of a zeroize and no
+  // result leaves while it is high. The stores and stages clear from a
+  // register one cycle later, which takes the large fanout off the port.
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else if (clear_q != ctl_zeroize) begin
+      clear_q <= ctl_zeroize;
+    end
+  end
+
+  // ==========================================================================
   // Round keys
   // ==========================================================================
 
@@ -62,7 +79,7 @@ module ade_mec_xts
   ) u_keys (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (ctl_zeroize),
+      .clear         (clear_q),
       .rk_write_valid(ctl_xts_rk_write_valid),
       .rk_write      (ctl_xts_rk_write),
       .k1_keys       (k1_keys),
@@ -76,7 +93,8 @@ module ade_mec_xts
 
   // Read-class jobs, then node pads, then write-class jobs. A data job waits
   // until the tweak of its entry is in the table. During a zeroize every job
-  // is taken and dropped.
+  // is taken and dropped, and in the cycle after it none is taken while the
+  // stages still clear.
   logic     [REQ_DEPTH-1:0] tweak_ready;
   logic                     wr_tweak_ready;
   logic                     rd_take;
@@ -88,10 +106,10 @@ module ade_mec_xts
   assign wr_tweak_ready = req_xts_wr_job.kind != XJOB_DATA ||
       tweak_ready[req_xts_wr_job.ctx[TAG_W-1:0]];
 
-  assign req_xts_rd_job_ready = 1'b1;
-  assign tree_xts_job_ready = ctl_zeroize || !req_xts_rd_job_valid;
+  assign req_xts_rd_job_ready = ctl_zeroize || !clear_q;
+  assign tree_xts_job_ready = ctl_zeroize || (!clear_q && !req_xts_rd_job_valid);
   assign req_xts_wr_job_ready = ctl_zeroize ||
-      (!req_xts_rd_job_valid && !tree_xts_job_valid && wr_tweak_ready);
+      (!clear_q && !req_xts_rd_job_valid && !tree_xts_job_valid && wr_tweak_ready);
 
   assign rd_take = req_xts_rd_job_valid && req_xts_rd_job_ready;
   assign tree_take = tree_xts_job_valid && tree_xts_job_ready;
@@ -128,7 +146,7 @@ module ade_mec_xts
   ) u_tweaks (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (ctl_zeroize),
+      .clear      (clear_q),
       .start_valid(tweak_start_valid),
       .start_tag  (tweak_start_tag),
       .write_valid(tweak_write_valid),
@@ -144,6 +162,7 @@ module ade_mec_xts
   // Forward pipeline
   // ==========================================================================
 
+  logic                   fwd_done_valid;
   logic                   fwd_pad_valid;
   logic                   fwd_data_valid;
   mac_lane_e              fwd_lane;
@@ -156,8 +175,8 @@ module ade_mec_xts
   ) u_fwd (
       .clk              (clk),
       .rst_n            (rst_n),
-      .clear            (ctl_zeroize),
-      .key_256          (ctl_xts_key_256),
+      .clear            (clear_q),
+      .key_256_in       (ctl_xts_key_256),
       .k1_keys          (k1_keys),
       .k2_keys          (k2_keys),
       .km_keys          (km_keys),
@@ -169,7 +188,7 @@ module ade_mec_xts
       .tweak_write_valid(tweak_write_valid),
       .tweak_write_tag  (tweak_write_tag),
       .tweak_write_value(tweak_write_value),
-      .done_valid       (xts_req_tweak_done_valid),
+      .done_valid       (fwd_done_valid),
       .done_tag         (xts_req_tweak_done),
       .pad_valid        (fwd_pad_valid),
       .data_valid       (fwd_data_valid),
@@ -179,19 +198,22 @@ module ade_mec_xts
       .out_block        (fwd_block)
   );
 
-  assign xts_mem_wdata_valid    = fwd_data_valid;
-  assign xts_mem_wdata          = fwd_block;
-  assign xts_mac_wr_block_valid = fwd_data_valid;
-  assign xts_mac_wr_block       = ctx_block_t'{fwd_ctx, fwd_beat, fwd_block};
-  assign xts_mac_pad_valid      = fwd_pad_valid;
-  assign xts_mac_pad            = mac_pad_t'{fwd_lane, fwd_ctx, fwd_block};
+  assign xts_req_tweak_done_valid = fwd_done_valid && !ctl_zeroize;
+  assign xts_mem_wdata_valid      = fwd_data_valid && !ctl_zeroize;
+  assign xts_mem_wdata            = fwd_block;
+  assign xts_mac_wr_block_valid   = fwd_data_valid && !ctl_zeroize;
+  assign xts_mac_wr_block         = ctx_block_t'{fwd_ctx, fwd_beat, fwd_block};
+  assign xts_mac_pad_valid        = fwd_pad_valid && !ctl_zeroize;
+  assign xts_mac_pad              = mac_pad_t'{fwd_lane, fwd_ctx, fwd_block};
 
   // ==========================================================================
   // Inverse pipeline
   // ==========================================================================
 
   logic cipher_take;
+  logic inv_plain_valid;
 
+  // The ready bits are clear in the cycle after a zeroize
   assign mem_xts_cipher_ready = ctl_zeroize || tweak_ready[mem_xts_cipher.ctx[TAG_W-1:0]];
   assign cipher_take = mem_xts_cipher_valid && mem_xts_cipher_ready && !ctl_zeroize;
 
@@ -200,24 +222,26 @@ module ade_mec_xts
   ) u_inv (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (ctl_zeroize),
-      .key_256     (ctl_xts_key_256),
+      .clear       (clear_q),
+      .key_256_in  (ctl_xts_key_256),
       .k1_keys     (k1_keys),
       .cipher_valid(cipher_take),
       .cipher      (mem_xts_cipher),
       .tweak_tag   (tweak_read_tag[3:2]),
       .tweak_beat  (tweak_read_beat[3:2]),
       .tweak_value (tweak_read_value[3:2]),
-      .plain_valid (xts_req_plain_valid),
+      .plain_valid (inv_plain_valid),
       .plain       (xts_req_plain)
   );
+
+  assign xts_req_plain_valid = inv_plain_valid && !ctl_zeroize;
 
   // ==========================================================================
   // Zeroize acknowledge
   // ==========================================================================
 
-  // Keys, tweaks and every stage clear at the first edge of the zeroize. The
-  // acknowledge follows one edge later and drops with the zeroize.
+  // Keys, tweaks and every stage clear at the second edge of the zeroize,
+  // and the acknowledge follows them.
   logic [1:0] zeroize_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -51,6 +51,7 @@ module ade_mec_xts_chk
     input logic                    xts_mac_pad_valid,
 
     // Internal
+    input logic                            clear_q,
     input logic                            rd_take,
     input logic                            tree_take,
     input logic                            wr_take,
@@ -232,6 +233,11 @@ module ade_mec_xts_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_xts_rk_write_valid |-> ctl_xts_rk_write.sel != RK_NONE &&
       32'(ctl_xts_rk_write.round) < RK_COUNT);
+
+  // A key write during a zeroize or in the cycle after it would be dropped
+  a_rk_write_outside_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_xts_rk_write_valid |-> !ctl_zeroize && !clear_q);
 
   a_key_size_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

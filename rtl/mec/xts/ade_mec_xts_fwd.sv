@@ -11,7 +11,7 @@ module ade_mec_xts_fwd
     input logic rst_n,
 
     input logic clear,
-    input logic key_256,
+    input logic key_256_in,
 
     input logic [RK_COUNT-1:0][BLK_W-1:0] k1_keys,
     input logic [RK_COUNT-1:0][BLK_W-1:0] k2_keys,
@@ -53,6 +53,18 @@ module ade_mec_xts_fwd
   } side_t;
 
   localparam int SIDE_W = $bits(side_t);
+
+  // The key size changes only while no block is in flight. Each pipeline
+  // registers its own copy to split the fanout.
+  logic key_256;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_256 <= 1'b0;
+    end else if (key_256 != key_256_in) begin
+      key_256 <= key_256_in;
+    end
+  end
 
   function automatic rk_sel_e key_of(xts_job_e kind);
     case (kind)
@@ -211,10 +223,26 @@ module ade_mec_xts_fwd
   assign fin_tweak = (fin_side.kind == XJOB_DATA) ? tweak_value[1] : '0;
   assign fin_take = fin_valid && !clear;
 
-  // The tweak is written into the table at the edge where its done leaves
-  assign tweak_write_valid = fin_take && fin_side.kind == XJOB_TWEAK;
-  assign tweak_write_tag = fin_side.ctx[TAG_W-1:0];
-  assign tweak_write_value = fin_state;
+  // A tweak is written into the table from its own register, at the end of
+  // the cycle in which its done leaves.
+  logic [BLK_W-1:0] tweak_q;
+  logic             tweak_load;
+  logic             tweak_take;
+
+  assign tweak_take = fin_take && fin_side.kind == XJOB_TWEAK;
+  assign tweak_load = tweak_take || done_valid || clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tweak_q <= '0;
+    end else if (tweak_load) begin
+      tweak_q <= tweak_take ? fin_state : '0;
+    end
+  end
+
+  assign tweak_write_valid = done_valid;
+  assign tweak_write_tag = done_tag;
+  assign tweak_write_value = tweak_q;
 
   assign out_load = fin_valid || done_valid || pad_valid || data_valid || clear;
 
@@ -229,7 +257,7 @@ module ade_mec_xts_fwd
       out_beat   <= '0;
       out_block  <= '0;
     end else if (out_load) begin
-      done_valid <= fin_take && fin_side.kind == XJOB_TWEAK;
+      done_valid <= tweak_take;
       done_tag   <= fin_take ? fin_side.ctx[TAG_W-1:0] : '0;
       pad_valid  <= fin_take && fin_side.kind == XJOB_PAD;
       data_valid <= fin_take && fin_side.kind == XJOB_DATA;

@@ -11,7 +11,7 @@ module ade_mec_xts_inv
     input logic rst_n,
 
     input logic clear,
-    input logic key_256,
+    input logic key_256_in,
 
     input logic [RK_COUNT-1:0][BLK_W-1:0] k1_keys,
 
@@ -38,6 +38,18 @@ module ade_mec_xts_inv
   } side_t;
 
   localparam int SIDE_W = $bits(side_t);
+
+  // The key size changes only while no block is in flight. Each pipeline
+  // registers its own copy to split the fanout.
+  logic key_256;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_256 <= 1'b0;
+    end else if (key_256 != key_256_in) begin
+      key_256 <= key_256_in;
+    end
+  end
 
   // ==========================================================================
   // Stage 0: tweak and last round key
