@@ -62,7 +62,10 @@ module ade_mec_xts_chk
     input logic [REQ_DEPTH-1:0][BLK_W-1:0] tweak_q,
     input logic                            fwd_job_valid_q,
     input logic                            fwd_white_valid_q,
-    input logic                            inv_white_valid_q
+    input logic                            inv_long_valid_q,
+    input logic                            inv_short_valid_q,
+    input logic [    BLK_W-1:0]            inv_short_state_q,
+    input logic                            inv_join_valid
 );
 
   // A read beat waits for its tweak at most the forward pipeline's depth
@@ -252,6 +255,12 @@ module ade_mec_xts_chk
   a_inv_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) xts_req_plain_valid |-> inv_busy_q != '0);
 
+  // AES-128 beats join the inverse rounds at position 5, which AES-256 beats
+  // reach from position 4
+  a_inv_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(inv_short_valid_q && inv_join_valid) && (inv_short_valid_q || inv_short_state_q == '0));
+
   // ==========================================================================
   // Results
   // ==========================================================================
@@ -280,7 +289,8 @@ module ade_mec_xts_chk
   a_zeroized_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
     xts_ctl_zeroized |-> k1_keys == '0 && k2_keys == '0 && km_keys == '0 && tweak_q == '0 &&
-      tweak_ready == '0 && !fwd_job_valid_q && !fwd_white_valid_q && !inv_white_valid_q);
+      tweak_ready == '0 && !fwd_job_valid_q && !fwd_white_valid_q && !inv_long_valid_q &&
+      !inv_short_valid_q);
 
   a_zeroized_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -294,5 +304,8 @@ bind ade_mec_xts ade_mec_xts_chk u_chk (
     .tweak_q          (u_tweaks.tweak_q),
     .fwd_job_valid_q  (u_fwd.job_valid_q),
     .fwd_white_valid_q(u_fwd.white_valid_q),
-    .inv_white_valid_q(u_inv.white_valid_q)
+    .inv_long_valid_q (u_inv.long_valid_q),
+    .inv_short_valid_q(u_inv.short_valid_q),
+    .inv_short_state_q(u_inv.short_state_q),
+    .inv_join_valid   (u_inv.round_valid[4])
 );

@@ -54,8 +54,7 @@ module ade_mec_xts_fwd
 
   localparam int SIDE_W = $bits(side_t);
 
-  // The key size changes only while no block is in flight. Each pipeline
-  // registers its own copy to split the fanout.
+  // The key size changes only while no block is in flight
   logic key_256;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,19 +203,39 @@ module ade_mec_xts_fwd
   end
 
   // ==========================================================================
-  // Output: tweak XOR and routing
+  // Output: key size select, tweak XOR and routing
   // ==========================================================================
 
+  logic              last_valid;
+  side_t             last_side;
+  logic  [BLK_W-1:0] last_state;
   logic              fin_valid;
   side_t             fin_side;
   logic  [BLK_W-1:0] fin_state;
   logic  [BLK_W-1:0] fin_tweak;
   logic              fin_take;
+  logic              fin_load;
   logic              out_load;
 
-  assign fin_valid = key_256 ? round_valid[ROUNDS] : round_valid[LAST_OF_128];
-  assign fin_side = key_256 ? side_t'(round_side[ROUNDS]) : side_t'(round_side[LAST_OF_128]);
-  assign fin_state = key_256 ? round_state[ROUNDS] : round_state[LAST_OF_128];
+  assign last_valid = key_256 ? round_valid[ROUNDS] : round_valid[LAST_OF_128];
+  assign last_side  = key_256 ? side_t'(round_side[ROUNDS]) : side_t'(round_side[LAST_OF_128]);
+  assign last_state = key_256 ? round_state[ROUNDS] : round_state[LAST_OF_128];
+
+  // The block of the last round is registered before the tweak read, so the
+  // key size select and the table read fall in different cycles.
+  assign fin_load   = last_valid || fin_valid || clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid <= 1'b0;
+      fin_side  <= '0;
+      fin_state <= '0;
+    end else if (fin_load) begin
+      fin_valid <= last_valid && !clear;
+      fin_side  <= (last_valid && !clear) ? last_side : '0;
+      fin_state <= (last_valid && !clear) ? last_state : '0;
+    end
+  end
 
   assign tweak_tag[1] = fin_side.ctx[TAG_W-1:0];
   assign tweak_beat[1] = fin_side.beat;

@@ -39,8 +39,7 @@ module ade_mec_xts_inv
 
   localparam int SIDE_W = $bits(side_t);
 
-  // The key size changes only while no block is in flight. Each pipeline
-  // registers its own copy to split the fanout.
+  // The key size changes only while no block is in flight
   logic key_256;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,29 +54,59 @@ module ade_mec_xts_inv
   // Stage 0: tweak and last round key
   // ==========================================================================
 
-  logic              white_valid_q;
-  side_t             white_side_q;
-  logic  [BLK_W-1:0] white_state_q;
-  logic  [BLK_W-1:0] white_key;
+  // The whitened block lands in the register of its entry position: the
+  // long one for AES-256 (position 1) or the short one for AES-128
+  // (position 5). An empty register holds zero, so position 5 takes the OR
+  // of the short register and position 4, and no key size select lies in
+  // front of its S-box.
   logic              white_take;
-  logic              white_load;
+  logic  [BLK_W-1:0] white_key;
+  side_t             white_side;
+  logic  [BLK_W-1:0] white_state;
+  logic              long_valid_q;
+  side_t             long_side_q;
+  logic  [BLK_W-1:0] long_state_q;
+  logic              short_valid_q;
+  side_t             short_side_q;
+  logic  [BLK_W-1:0] short_state_q;
+  logic              long_take;
+  logic              short_take;
+  logic              long_load;
+  logic              short_load;
 
   assign tweak_tag[0]  = cipher.ctx[TAG_W-1:0];
   assign tweak_beat[0] = cipher.beat;
   assign white_key     = key_256 ? k1_keys[ROUNDS] : k1_keys[LAST_OF_128];
+  assign white_side    = side_t'{cipher.ctx, cipher.beat};
+  assign white_state   = cipher.block ^ tweak_value[0] ^ white_key;
 
   assign white_take    = cipher_valid && !clear;
-  assign white_load    = cipher_valid || white_valid_q || clear;
+  assign long_take     = white_take && key_256;
+  assign short_take    = white_take && !key_256;
+  assign long_load     = long_take || long_valid_q || clear;
+  assign short_load    = short_take || short_valid_q || clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      white_valid_q <= 1'b0;
-      white_side_q  <= '0;
-      white_state_q <= '0;
-    end else if (white_load) begin
-      white_valid_q <= white_take;
-      white_side_q  <= white_take ? side_t'{cipher.ctx, cipher.beat} : '0;
-      white_state_q <= white_take ? cipher.block ^ tweak_value[0] ^ white_key : '0;
+      long_valid_q <= 1'b0;
+      long_side_q  <= '0;
+      long_state_q <= '0;
+    end else if (long_load) begin
+      long_valid_q <= long_take;
+      long_side_q  <= long_take ? white_side : '0;
+      long_state_q <= long_take ? white_state : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_valid_q <= 1'b0;
+      short_side_q  <= '0;
+      short_state_q <= '0;
+    end else if (short_load) begin
+      short_valid_q <= short_take;
+      short_side_q  <= short_take ? white_side : '0;
+      short_state_q <= short_take ? white_state : '0;
     end
   end
 
@@ -91,9 +120,9 @@ module ade_mec_xts_inv
   logic [ROUNDS:0][SIDE_W-1:0] round_side;
   logic [ROUNDS:0][ BLK_W-1:0] round_state;
 
-  assign round_valid[0] = white_valid_q && key_256;
-  assign round_side[0]  = white_side_q;
-  assign round_state[0] = white_state_q;
+  assign round_valid[0] = long_valid_q;
+  assign round_side[0]  = long_side_q;
+  assign round_state[0] = long_state_q;
 
   for (genvar position = 1; position <= ROUNDS; position++) begin : g_round
     logic              enter;
@@ -101,9 +130,9 @@ module ade_mec_xts_inv
     logic [ BLK_W-1:0] enter_state;
 
     if (position == FIRST_OF_128) begin : g_entry
-      assign enter       = key_256 ? round_valid[position-1] : white_valid_q;
-      assign enter_side  = key_256 ? round_side[position-1] : white_side_q;
-      assign enter_state = key_256 ? round_state[position-1] : white_state_q;
+      assign enter       = round_valid[position-1] || short_valid_q;
+      assign enter_side  = round_side[position-1] | short_side_q;
+      assign enter_state = round_state[position-1] | short_state_q;
     end else begin : g_chain
       assign enter       = round_valid[position-1];
       assign enter_side  = round_side[position-1];
