@@ -24,7 +24,8 @@ the context. The control unit writes H^2 to H^5 and the two products L H on
 
 GCM keeps the coefficient of x^0 in the top bit of byte 0. The multiplier
 works with bit i holding x^i, so every byte is bit-reversed on the way in
-(blocks, powers, pads) and on the way out (tags). This costs only wiring.
+(blocks, powers, pads) and on the way out (accumulators), which costs only
+wiring. The powers and length products are held as written.
 
 Contexts
 --------
@@ -72,7 +73,8 @@ Stage  Work
 3      accumulator update: product, and pad when one arrives for the
        context, XORed in
 4      finish: the lowest-numbered finished context (data contexts
-       first), its accumulator XOR L H, bit reversal, tag register
+       first), its accumulator bit-reversed and XORed with L H, tag
+       register
 =====  ===================================================================
 
 A pad is added to its accumulator in the cycle it arrives, without its own

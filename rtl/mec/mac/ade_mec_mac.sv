@@ -40,16 +40,6 @@ module ade_mec_mac
 
   localparam int POWERS = 6;
 
-  // GCM keeps the coefficient of x^0 in the top bit of byte 0. The lanes
-  // work with bit i holding x^i.
-  function automatic logic [BLK_W-1:0] to_poly(logic [BLK_W-1:0] value);
-    for (int byte_idx = 0; byte_idx < BLK_W / 8; byte_idx++) begin
-      for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
-        to_poly[8*byte_idx+bit_idx] = value[8*byte_idx+7-bit_idx];
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Powers of H and length-block products
   // ==========================================================================
@@ -66,7 +56,7 @@ module ade_mec_mac
       if (!rst_n) begin
         power_q[sel] <= '0;
       end else if (ctl_zeroize || write_power) begin
-        power_q[sel] <= ctl_zeroize ? '0 : to_poly(ctl_mac_hpow_write.value);
+        power_q[sel] <= ctl_zeroize ? '0 : ctl_mac_hpow_write.value;
       end
     end
   end

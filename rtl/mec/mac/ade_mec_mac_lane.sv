@@ -12,7 +12,7 @@ module ade_mec_mac_lane
 
     input logic clear,
 
-    // Powers and length-block products, in multiplier bit order
+    // Powers and length-block products, in GCM bit order
     input logic [LINE_BEATS-1:0][BLK_W-1:0] powers,
     input logic [     BLK_W-1:0]            len_line,
     input logic [     BLK_W-1:0]            len_node,
@@ -87,7 +87,7 @@ module ade_mec_mac_lane
       op_ctx_q   <= op_take ? block.ctx : '0;
       op_beat_q  <= op_take ? block.beat : '0;
       op_a_q     <= op_take ? to_poly(hashed) : '0;
-      op_b_q     <= op_take ? powers[block.beat] : '0;
+      op_b_q     <= op_take ? to_poly(powers[block.beat]) : '0;
     end
   end
 
@@ -232,7 +232,7 @@ module ade_mec_mac_lane
       data_tag_valid <= fin_valid && !fin_node;
       node_tag_valid <= fin_valid && fin_node;
       tag <= fin_valid ? mac_tag_t
-'{fin_ctx, to_poly(fin_sum ^ (fin_node ? len_node : len_line))}
+'{fin_ctx, to_poly(fin_sum) ^ (fin_node ? len_node : len_line)}
       : '0;
     end
   end
