@@ -242,16 +242,16 @@ module ade_mec_xts
 
   // Keys, tweaks and every stage clear at the second edge of the zeroize,
   // and the acknowledge follows them.
-  logic [1:0] zeroize_age_q;
+  logic cleared_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      zeroize_age_q <= '0;
-    end else if (ctl_zeroize || zeroize_age_q != '0) begin
-      zeroize_age_q <= ctl_zeroize ? {zeroize_age_q[0], 1'b1} : '0;
+      cleared_q <= 1'b0;
+    end else if (cleared_q != (ctl_zeroize && clear_q)) begin
+      cleared_q <= ctl_zeroize && clear_q;
     end
   end
 
-  assign xts_ctl_zeroized = ctl_zeroize && zeroize_age_q[1];
+  assign xts_ctl_zeroized = ctl_zeroize && cleared_q;
 
 endmodule
