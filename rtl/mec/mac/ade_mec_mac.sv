@@ -73,6 +73,8 @@ module ade_mec_mac
   // Read lane
   // ==========================================================================
 
+  logic     rd_data_tag_valid;
+  logic     rd_node_tag_valid;
   mac_tag_t rd_tag;
 
   ade_mec_mac_lane #(
@@ -89,12 +91,15 @@ module ade_mec_mac
       .pad_valid     (xts_mac_pad_valid && xts_mac_pad.lane == LANE_READ),
       .pad_ctx       (xts_mac_pad.ctx),
       .pad_value     (xts_mac_pad.pad),
-      .data_tag_valid(mac_req_rd_tag_valid),
-      .node_tag_valid(mac_tree_rd_tag_valid),
+      .data_tag_valid(rd_data_tag_valid),
+      .node_tag_valid(rd_node_tag_valid),
       .tag           (rd_tag)
   );
 
-  assign mac_req_rd_tag  = rd_tag;
+  // No tag leaves during a zeroize
+  assign mac_req_rd_tag_valid = rd_data_tag_valid && !ctl_zeroize;
+  assign mac_tree_rd_tag_valid = rd_node_tag_valid && !ctl_zeroize;
+  assign mac_req_rd_tag = rd_tag;
   assign mac_tree_rd_tag = rd_tag;
 
   // ==========================================================================
@@ -105,6 +110,8 @@ module ade_mec_mac
   // unit give way to it.
   logic       wr_block_valid;
   ctx_block_t wr_block;
+  logic       wr_data_tag_valid;
+  logic       wr_node_tag_valid;
   mac_tag_t   wr_tag;
 
   assign tree_mac_wr_block_ready = !xts_mac_wr_block_valid;
@@ -125,12 +132,14 @@ module ade_mec_mac
       .pad_valid     (xts_mac_pad_valid && xts_mac_pad.lane == LANE_WRITE),
       .pad_ctx       (xts_mac_pad.ctx),
       .pad_value     (xts_mac_pad.pad),
-      .data_tag_valid(mac_req_wr_tag_valid),
-      .node_tag_valid(mac_tree_wr_tag_valid),
+      .data_tag_valid(wr_data_tag_valid),
+      .node_tag_valid(wr_node_tag_valid),
       .tag           (wr_tag)
   );
 
-  assign mac_req_wr_tag  = wr_tag;
+  assign mac_req_wr_tag_valid = wr_data_tag_valid && !ctl_zeroize;
+  assign mac_tree_wr_tag_valid = wr_node_tag_valid && !ctl_zeroize;
+  assign mac_req_wr_tag = wr_tag;
   assign mac_tree_wr_tag = wr_tag;
 
   // ==========================================================================

@@ -196,6 +196,7 @@ module ade_mec_mac_lane
   logic             fin_node;
   logic [CTX_W-1:0] fin_ctx;
   logic [BLK_W-1:0] fin_sum;
+  logic [BLK_W-1:0] fin_tag;
   logic             tag_load;
 
   // Pick is one-hot, so the context is read by AND-OR
@@ -221,6 +222,7 @@ module ade_mec_mac_lane
     fin_ctx[TAG_W] = fin_node;
   end
 
+  assign fin_tag  = to_poly(fin_sum) ^ (fin_node ? len_node : len_line);
   assign tag_load = fin_valid || data_tag_valid || node_tag_valid || clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,9 +233,7 @@ module ade_mec_mac_lane
     end else if (tag_load) begin
       data_tag_valid <= fin_valid && !fin_node;
       node_tag_valid <= fin_valid && fin_node;
-      tag <= fin_valid ? mac_tag_t
-'{fin_ctx, to_poly(fin_sum) ^ (fin_node ? len_node : len_line)}
-      : '0;
+      tag            <= fin_valid ? mac_tag_t'{fin_ctx, fin_tag} : '0;
     end
   end
 
