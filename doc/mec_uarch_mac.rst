@@ -5,9 +5,9 @@ Design
 ------
 
 The MAC unit (``ade_mec_mac``) computes the GMAC tags of data lines and
-nodes. It has two GHASH lanes of the same design (``ade_mec_mac_lane``): the
-read lane serves line reads and node fetches, the write lane line writes and
-node write-backs. Each lane multiplies one block by one power of H per cycle
+nodes. It has two GHASH lanes of the same design (``ade_mec_mac_lane``). The
+read lane serves line reads and node fetches, and the write lane serves line
+writes and node write-backs. Each lane multiplies one block by one power of H per cycle
 and keeps one accumulator per context, so the blocks of many lines and nodes
 can arrive interleaved and in any order.
 
@@ -30,10 +30,10 @@ wiring. The powers and length products are held as written.
 Contexts
 --------
 
-A context is named by ``ctx``: ``ctx[TAG_W]`` clear for the data line of
-request entry ``ctx[TAG_W-1:0]``, set for a node of walk or write-back slot
-``ctx[TAG_W-1:0]``. The contexts of each lane are listed in the following
-table.
+A context is named by ``ctx``. With ``ctx[TAG_W]`` clear it is the data line
+of request entry ``ctx[TAG_W-1:0]``, and with it set it is the node of walk or
+write-back slot ``ctx[TAG_W-1:0]``. The contexts of each lane are listed in
+the following table.
 
 ==========  ====================  ==================  ======================
 Lane        Data contexts         Node contexts       Tag ports
@@ -47,9 +47,9 @@ write       REQ_DEPTH             WB_DEPTH            ``mac_req_wr_tag``,
 Each context has a 128-bit accumulator, a mask of the beats that have been
 added and a pad flag. A context finishes when all four beats and its pad have
 been added, in any order. Its tag is then sent and the context is emptied for
-its next use. A context must finish before it is used again, so a producer
-that stops a line or node after an error still sends its remaining beats and
-its pad, or the context is emptied only by a zeroize.
+its next use. A context must finish before it is used again. A producer that
+abandons a line or node after an error must still send its remaining beats
+and its pad, because otherwise only a zeroize empties the context.
 
 The read lane takes every beat on ``mem_mac_rd_block``. The write lane takes
 ``xts_mac_wr_block``, which cannot wait, and otherwise ``tree_mac_wr_block``,
@@ -80,12 +80,12 @@ Stage  Work
 A pad is added to its accumulator in the cycle it arrives, without its own
 register. A product and a pad may meet in one accumulator in the same cycle.
 The finish takes one context per cycle in each lane, through a one-hot pick
-and an AND-OR read of the accumulators, and the two tag ports of a lane share
-one register: ``ctx[TAG_W]`` of the finished context selects which valid is
-raised. Since a context needs four blocks, at most one context finishes per
-four blocks of a lane, so the finish keeps up. The tag leaves five cycles
-after the last block of its context, or two cycles after its pad if the pad
-is last.
+and an AND-OR read of the accumulators. The two tag ports of a lane share one
+register, and ``ctx[TAG_W]`` of the finished context selects which valid is
+raised. A context needs four blocks, so at most one context finishes per four
+blocks of a lane and the finish keeps up. Unless lower-numbered contexts
+finish in the same cycles, the tag leaves five cycles after the last block of
+its context, or two cycles after its pad if the pad is last.
 
 Zeroize
 -------
@@ -105,8 +105,8 @@ The unit's figures are listed in the following table.
 Figure                                   Value
 =======================================  ========================================
 blocks per lane                          1 per cycle
-tag after the last block                 5 cycles
-tag after a last pad                     2 cycles
+tag after the last block                 5 cycles at the least
+tag after a last pad                     2 cycles at the least
 read lane accumulators                   (REQ_DEPTH + WALKS) x 128 flops
 write lane accumulators                  (REQ_DEPTH + WB_DEPTH) x 128 flops
 powers and length products               6 x 128 flops

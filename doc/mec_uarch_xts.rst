@@ -66,8 +66,8 @@ table.
 ======  ====  =================================  ==================================
 Kind    Key   Input to round 1                   Result
 ======  ====  =================================  ==================================
-TWEAK   K2    line index block XOR round key 0   tweak table entry, then
-                                                 ``xts_req_tweak_done``
+TWEAK   K2    line index block XOR round key 0   ``xts_req_tweak_done`` and the
+                                                 tweak table entry
 PAD     KM    J0 XOR round key 0                 ``xts_mac_pad`` with the job's
                                                  lane and context
 DATA    K1    P XOR T_j XOR round key 0          C = AES XOR T_j on
@@ -96,10 +96,10 @@ in the order their jobs were taken, and at most one result leaves per cycle.
 Data ciphertext goes to the memory port and to the write lane of the MAC unit
 in the same cycle.
 
-A tweak leaving the last round is copied into a register, its done is sent
-in the next cycle, and the tweak is written into the table at the end of that
-cycle together with its ready bit. A data job or read beat of the entry is
-taken from the following cycle.
+A tweak leaving the final stage is copied into a register of its own while
+its done is raised, and it is written into the table, with its ready bit, at
+the end of the cycle in which the done is sent. A data job or read beat of the
+entry is taken from the following cycle.
 
 Inverse pipeline
 ----------------
@@ -108,14 +108,16 @@ A read beat on ``mem_xts_cipher`` is taken when the ready bit of its entry
 is set. The request unit asks for a line's data only after the line's tweak
 job was taken, so the wait is bounded by the forward latency. The whitening
 stage reads T_j for the beat and XORs it and round key Nr of K1 into the
-ciphertext. Round position p (1 to 14) then uses K1 round key 14 - p at both
-key sizes: AES-256 blocks enter at position 1 and AES-128 blocks at position
-5, so the keys need no reordering. Position 14 has no InvMixColumns. The
-whitened block is written into one of two registers by the key size, one in
-front of position 1 and one in front of position 5. Because an empty stage
+ciphertext. Round position p (1 to 14) uses K1 round key 14 - p at both key
+sizes, because AES-256 blocks enter at position 1 and AES-128 blocks at
+position 5. The keys therefore need no reordering. Position 14 has no
+InvMixColumns.
+
+The whitened block is written into one of two registers by the key size, one
+in front of position 1 and one in front of position 5. Because an empty stage
 holds zero, position 5 takes the OR of its register and the output of
-position 4, and no key size select lies in front of its S-box. The
-output stage reads T_j again and XORs it into the result, which leaves on
+position 4, and no key size select lies in front of its S-box. The output
+stage reads T_j again and XORs it into the result, which leaves on
 ``xts_req_plain`` with the beat's context and beat number, in the order the
 beats were taken. A beat taken in cycle t gives its plaintext in cycle
 t + 2 Nr + 2, that is 22 cycles for AES-128 and 30 for AES-256.
@@ -127,9 +129,9 @@ The table holds REQ_DEPTH tweaks of 128 bits in flops, with one ready bit
 each. A ready bit is cleared when a tweak job of the entry is taken (on either
 request port) and set when its tweak is written. A new tweak job wins over a
 tweak of the same entry written in the same cycle. The four read ports
-(whitening and output of each pipeline) give T x alpha^beat, with the
-IEEE 1619 multiply by alpha: a left shift of the little-endian 128-bit value
-and an XOR of 0x87 into byte 0 when bit 127 was set.
+(whitening and output of each pipeline) give T x alpha^beat. The multiply by
+alpha of IEEE 1619 is a left shift of the little-endian 128-bit value with an
+XOR of 0x87 into byte 0 when bit 127 was set.
 
 The tweak is not carried through the pipelines but read again at the
 output, so an entry's tweak must not be replaced while a data job or read
