@@ -1,0 +1,6 @@
+// ============================================================================
+// host.f : memory-encryption controller host port
+// ============================================================================
+
+ade_mec_host_evq.sv
+ade_mec_host.sv

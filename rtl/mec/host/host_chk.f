@@ -1,0 +1,5 @@
+// ============================================================================
+// host_chk.f : host port checkers
+// ============================================================================
+
+ade_mec_host_chk.sv

@@ -1,0 +1,5 @@
+// ============================================================================
+// mem_chk.f : memory port checkers
+// ============================================================================
+
+ade_mec_mem_chk.sv
