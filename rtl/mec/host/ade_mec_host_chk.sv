@@ -216,43 +216,45 @@ module ade_mec_host_chk
   logic                  b_after_w_ok;
   logic                  depth_ok;
 
+  // A request accepted and handed on in one cycle is not queued yet
+  burst_rec_t            ar_head;
+  // Writes join at their last W beat, so the AW time is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  burst_rec_t            aw_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  ar_head_valid;
+  logic                  aw_head_valid;
+
+  always_comb begin
+    ar_head_valid = (ar_acc_q.size() != 0) || ar_accept;
+    ar_head = '{host_arid, host_araddr, host_arlen, in_flush, flush_epoch_q, cycle_q};
+    if (ar_acc_q.size() != 0) ar_head = ar_acc_q[0];
+    aw_head_valid = (aw_acc_q.size() != 0) || aw_accept;
+    aw_head = '{host_awid, host_awaddr, host_awlen, in_flush, flush_epoch_q, cycle_q};
+    if (aw_acc_q.size() != 0) aw_head = aw_acc_q[0];
+  end
+
+  always_comb begin
+    ar_flush_ok = !ar_held_by_flush;
+    ar_match_ok = ar_head_valid && (ar_head.id == host_req_ar.id) &&
+        (ar_head.addr == host_req_ar.addr) && (ar_head.len == host_req_ar.len);
+    // A read goes after every write whose last W beat came no later
+    ar_order_ok = 1'b1;
+    if (wlast_acc_q.size() != 0) ar_order_ok = wlast_acc_q[0] > ar_head.time_stamp;
+  end
+
+  always_comb begin
+    aw_flush_ok = !aw_held_by_flush;
+    aw_match_ok = aw_head_valid && (aw_head.id == host_req_aw.id) &&
+        (aw_head.addr == host_req_aw.addr) && (aw_head.len == host_req_aw.len);
+  end
+
   // A request accepted during FLUSH waits until that FLUSH ends
   always_comb begin
-    ar_held_by_flush = 1'b0;
-    aw_held_by_flush = 1'b0;
-    if (ar_acc_q.size() != 0) begin
-      ar_held_by_flush = ar_acc_q[0].in_flush && (ar_acc_q[0].epoch == flush_epoch_q) && in_flush;
-    end
-    if (aw_acc_q.size() != 0) begin
-      aw_held_by_flush = aw_acc_q[0].in_flush && (aw_acc_q[0].epoch == flush_epoch_q) && in_flush;
-    end
-  end
-
-  always_comb begin
-    ar_flush_ok = 1'b1;
-    ar_match_ok = 1'b1;
-    ar_order_ok = 1'b1;
-    if (ar_acc_q.size() == 0) begin
-      ar_match_ok = 1'b0;
-    end else begin
-      ar_flush_ok = !ar_held_by_flush;
-      ar_match_ok = (ar_acc_q[0].id == host_req_ar.id) && (ar_acc_q[0].addr == host_req_ar.addr) &&
-          (ar_acc_q[0].len == host_req_ar.len);
-      // A read goes after every write whose last W beat came no later
-      if (wlast_acc_q.size() != 0) ar_order_ok = wlast_acc_q[0] > ar_acc_q[0].time_stamp;
-    end
-  end
-
-  always_comb begin
-    aw_flush_ok = 1'b1;
-    aw_match_ok = 1'b1;
-    if (aw_acc_q.size() == 0) begin
-      aw_match_ok = 1'b0;
-    end else begin
-      aw_flush_ok = !aw_held_by_flush;
-      aw_match_ok = (aw_acc_q[0].id == host_req_aw.id) && (aw_acc_q[0].addr == host_req_aw.addr) &&
-          (aw_acc_q[0].len == host_req_aw.len);
-    end
+    ar_held_by_flush = ar_head_valid && ar_head.in_flush && (ar_head.epoch == flush_epoch_q) &&
+        in_flush;
+    aw_held_by_flush = aw_head_valid && aw_head.in_flush && (aw_head.epoch == flush_epoch_q) &&
+        in_flush;
   end
 
   // A write's last beat goes after every read accepted before it, unless
@@ -308,12 +310,16 @@ module ade_mec_host_chk
 
       if (ar_handoff && (ar_acc_q.size() != 0)) void'(ar_acc_q.pop_front());
       if (aw_handoff && (aw_acc_q.size() != 0)) void'(aw_acc_q.pop_front());
-      if (ar_accept) begin
+      if (ar_accept && !(ar_handoff && (ar_acc_q.size() == 0))) begin
         ar_acc_q.push_back('{host_arid, host_araddr, host_arlen, in_flush, flush_epoch_q, cycle_q});
+      end
+      if (ar_accept) begin
         rd_resp_q.push_back('{host_arid, host_araddr, host_arlen, 1'b0, 0, cycle_q});
       end
-      if (aw_accept) begin
+      if (aw_accept && !(aw_handoff && (aw_acc_q.size() == 0))) begin
         aw_acc_q.push_back('{host_awid, host_awaddr, host_awlen, in_flush, flush_epoch_q, cycle_q});
+      end
+      if (aw_accept) begin
         wr_resp_q.push_back('{host_awid, host_awaddr, host_awlen, 1'b0, 0, cycle_q});
         w_len_q.push_back(host_awlen);
       end
