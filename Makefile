@@ -2,8 +2,9 @@
 # Makefile : lint, elaboration, tests and synthesis of Addison-CTE
 # ============================================================================
 
-# Two blocks share this repository and rtl/common: the record engine (cte)
-# and the DEFLATE engine (dfl). BLOCK picks one of them; the default runs both.
+# Three blocks share this repository and rtl/common: the record engine (cte),
+# the DEFLATE engine (dfl) and the memory-encryption controller (mec). BLOCK
+# picks one of them; the default runs the record engine and the DEFLATE engine.
 BLOCK      ?= all
 BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl,$(BLOCK))
 BUILDS     := default min
@@ -23,6 +24,14 @@ dfl_SIM_F    := rtl/ade_dfl_sim.f
 dfl_WAIVE    := rtl/dfl/lint_waivers.vlt
 dfl_UNITS    := ade_dfl_ctl ade_dfl_match ade_dfl_blk ade_dfl_tree ade_dfl_enc ade_dfl_dec \
                 ade_dfl_copy
+
+mec_TOP      := ade_mec_top
+mec_BUILD_F   = rtl/build_mec_$(1).f
+mec_DESIGN_F := rtl/ade_mec.f
+mec_SIM_F    := rtl/ade_mec_sim.f
+mec_WAIVE    := rtl/mec/lint_waivers.vlt
+mec_UNITS    := ade_mec_ctl ade_mec_host ade_mec_req ade_mec_xts ade_mec_mac ade_mec_tree \
+                ade_mec_mem
 
 SLANG_OPTS := rtl/lint_slang.f
 
@@ -44,7 +53,7 @@ help:
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
 	@echo "make equiv-rtl UNIT=name REF=rev   UNIT from the RTL of REF against the work tree"
-	@echo "BLOCK=cte or BLOCK=dfl    limits lint, elab, test and synth to one block"
+	@echo "BLOCK=cte, dfl or mec     limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -165,6 +174,7 @@ synth:
 	  rm -f $(SYNTH_DIR)/$$top.slack; \
 	  echo "synth: $$top"; \
 	  case $$top in ade_dfl_*) build_f=$(call dfl_BUILD_F,default); design_f=$(dfl_DESIGN_F);; \
+	    ade_mec_*) build_f=$(call mec_BUILD_F,default); design_f=$(mec_DESIGN_F);; \
 	    *) build_f=$(call cte_BUILD_F,default); design_f=$(cte_DESIGN_F);; esac; \
 	  $(call synth_cmd,$$top,$$build_f,$$design_f,$(SYNTH_DIR)) || \
 	    { echo "synth: $$top failed, see $(SYNTH_DIR)/$$top.log"; status=1; }; \

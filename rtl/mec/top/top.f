@@ -1,0 +1,5 @@
+// ============================================================================
+// top.f : memory-encryption controller top level
+// ============================================================================
+
+ade_mec_top.sv
