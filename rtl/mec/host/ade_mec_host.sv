@@ -259,13 +259,16 @@ module ade_mec_host
       .out_data (aw_out)
   );
 
-  // Checks in order of precedence: state, region, burst
+  // Checks in order of precedence: state, region, burst. They are taken from
+  // the port, not from the skid output: a request that passes straight
+  // through is the port's, and a held one uses the check saved at acceptance,
+  // so the skid mux stays off the check path.
   always_comb begin
     if (state_bad) begin
       ar_check_now = HCHK_STATE;
-    end else if ((ar_out.addr & region_mask_q) != '0) begin
+    end else if ((ar_in.addr & region_mask_q) != '0) begin
       ar_check_now = HCHK_DECERR;
-    end else if (burst_bad(ar_out.addr[5:0], ar_out.len, ar_out.size, ar_out.burst)) begin
+    end else if (burst_bad(ar_in.addr[5:0], ar_in.len, ar_in.size, ar_in.burst)) begin
       ar_check_now = HCHK_BURST;
     end else begin
       ar_check_now = HCHK_OK;
@@ -275,9 +278,9 @@ module ade_mec_host
   always_comb begin
     if (state_bad) begin
       aw_check_now = HCHK_STATE;
-    end else if ((aw_out.addr & region_mask_q) != '0) begin
+    end else if ((aw_in.addr & region_mask_q) != '0) begin
       aw_check_now = HCHK_DECERR;
-    end else if (burst_bad(aw_out.addr[5:0], aw_out.len, aw_out.size, aw_out.burst)) begin
+    end else if (burst_bad(aw_in.addr[5:0], aw_in.len, aw_in.size, aw_in.burst)) begin
       aw_check_now = HCHK_BURST;
     end else begin
       aw_check_now = HCHK_OK;
