@@ -315,12 +315,14 @@ module ade_mec_host
   assign ar_flush_hold = ar_held ? ar_flush_q : in_flush;
   assign aw_flush_hold = aw_held ? aw_flush_q : in_flush;
 
-  // A refused request needs room for its event
+  // A full event queue holds back every request of its channel, refused or
+  // not, so the checks stay off the valid path. It fills only with four
+  // refused bursts whose responses are still owed.
   assign ar_event = (ar_check != HCHK_OK) && !ctl_zeroize;
   assign aw_event = (aw_check != HCHK_OK) && !ctl_zeroize;
 
-  assign ar_pass = ar_out_valid && !ar_flush_hold && !(ar_event && !ar_ev_room) && !ar_order_block;
-  assign aw_pass = aw_out_valid && !aw_flush_hold && !(aw_event && !aw_ev_room);
+  assign ar_pass = ar_out_valid && !ar_flush_hold && ar_ev_room && !ar_order_block;
+  assign aw_pass = aw_out_valid && !aw_flush_hold && aw_ev_room;
 
   assign host_req_ar_valid = ar_pass;
   assign host_req_ar = '{
@@ -463,8 +465,19 @@ module ade_mec_host
     end
   end
 
+  // A last beat offered during FLUSH stays offered when the FLUSH ends
+  logic w_offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_offered_q <= 1'b0;
+    end else begin
+      w_offered_q <= host_req_w_valid && !host_req_w_ready;
+    end
+  end
+
   assign ar_order_block = w_out_valid && w_out.last && w_first;
-  assign w_order_block  = w_out.last && ar_out_valid && !w_first && !ar_flush_hold;
+  assign w_order_block  = w_out.last && ar_out_valid && !w_first && !ar_flush_hold && !w_offered_q;
 
   // ==========================================================================
   // R and B return

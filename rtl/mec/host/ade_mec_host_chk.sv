@@ -391,9 +391,12 @@ module ade_mec_host_chk
   a_aw_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) aw_handoff |-> aw_match_ok && aw_flush_ok);
 
+  // Checked when first offered: a beat offered during FLUSH stays offered
   a_wlast_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-    w_handoff && host_req_w.last |-> wlast_order_ok);
+    host_req_w_valid && host_req_w.last && !$past(
+      host_req_w_valid && !host_req_w_ready
+  ) |-> wlast_order_ok);
 
   // ==========================================================================
   // Checks and events
