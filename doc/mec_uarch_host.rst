@@ -65,8 +65,9 @@ the following holds:
 - The request was accepted while the state was FLUSH and the FLUSH has not
   ended. Requests accepted before the FLUSH command go on, because the flush
   waits for them. A zeroize releases every held request.
-- The request is refused (any check other than OK, outside a zeroize) and its
-  event queue is full.
+- The event queue of its channel is full. The queue fills only with four
+  refused bursts whose responses are still owed, and holding back every
+  request then, refused or not, keeps the checks off the valid path.
 - For a read, a write whose last W beat was accepted no later than the AR has
   not yet been passed.
 
@@ -80,7 +81,14 @@ A read joins the block at its AR and a write at its last W beat, and on a tie
 the write goes first. The two skid buffers hold at most one of each, so a
 single flag records which of a held AR and a held last W beat came first. A
 last W beat waits for an older AR, except for an AR held by FLUSH, so that the
-writes the flush waits for can join.
+writes the flush waits for can join. A last beat once offered stays offered,
+also when the FLUSH ends before the request unit takes it.
+
+Every transfer offered to the request unit stays offered and unchanged until
+it is taken. The conditions above can only release a waiting transfer, never
+withdraw one: a FLUSH holds only requests accepted during it, an event queue
+fills only with handoffs of its own channel, and a read never waits for a
+younger write.
 
 Responses and zeroize
 ---------------------
@@ -113,8 +121,8 @@ DECERR      the response is DECERR (``host_ctl_decerr``)
 One event leaves per cycle from a register. Of two due together the lower
 code goes first, and a read before a write, unless one of them waited in the
 previous cycle, which then goes. A STATE event carries index 0 and a BURST
-event the line of the burst's address. A refused burst waits for room in its
-queue, so events are never lost; a queue frees its entry within two cycles of
+event the line of the burst's address. Requests wait for room in their
+queue, so no event is lost, and a queue frees its entry within two cycles of
 the response.
 
 Assertions
@@ -139,7 +147,8 @@ a_host_b_burst      B in AW order with the AW's ID, only after the burst's last
                     W beat
 a_ar_handoff,       requests pass in acceptance order, none accepted during a
 a_aw_handoff        FLUSH before it ends, and no read ahead of an older write
-a_wlast_handoff     no last W beat ahead of an older read not held by FLUSH
+a_wlast_handoff     no last W beat first offered ahead of an older read that is
+                    not held by FLUSH
 a_ar_state_check    a request accepted outside READY and FLUSH carries STATE
 a_err_code,         host events are BURST or STATE, STATE with index 0, and at
 a_err_state_index,  most one event a cycle
