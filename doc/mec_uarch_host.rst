@@ -96,7 +96,9 @@ Responses and zeroize
 R and B come from the request unit in order and leave through their skid
 buffers. From the cycle ``ctl_zeroize`` rises, a response still in a skid
 buffer leaves as SLVERR with zero data, so no plaintext and no OKAY leaves
-after the command. The payload of a waiting beat changes in that one case.
+after the command. A beat that is still waiting when the zeroize ends keeps
+that form until it is taken, marked by one flop per channel. The payload of a
+waiting beat changes only in the cycle a zeroize starts.
 
 Error events
 ------------
@@ -112,11 +114,15 @@ actually sent, as listed in the following table.
 ==========  ==================================================================
 Check       Event raised when
 ==========  ==================================================================
-STATE       the response is SLVERR and no zeroize is in progress
-BURST       the response is SLVERR, no zeroize is in progress and the state is
-            not LOCKED
+STATE       the response is SLVERR and was not turned into SLVERR by a zeroize
+BURST       the response is SLVERR, was not turned into SLVERR by a zeroize,
+            and the state is not LOCKED
 DECERR      the response is DECERR (``host_ctl_decerr``)
 ==========  ==================================================================
+
+A burst accepted during a zeroize is passed with the STATE check and raises
+no event, as the specification requires, and a held request keeps that mark
+from its acceptance.
 
 One event leaves per cycle from a register. Of two due together the lower
 code goes first, and a read before a write, unless one of them waited in the

@@ -184,6 +184,7 @@ module ade_mec_host
   logic        ar_held;
   host_check_e ar_check_now;
   host_check_e ar_check_q;
+  logic        ar_quiet_q;
   logic        ar_flush_q;
   host_check_e ar_check;
   logic        ar_flush_hold;
@@ -202,6 +203,7 @@ module ade_mec_host
   logic        aw_held;
   host_check_e aw_check_now;
   host_check_e aw_check_q;
+  logic        aw_quiet_q;
   logic        aw_flush_q;
   host_check_e aw_check;
   logic        aw_flush_hold;
@@ -287,9 +289,9 @@ module ade_mec_host
     end
   end
 
-  // A held request keeps the check and the FLUSH mark of its acceptance. A
-  // skid buffer holds a request only while nothing newer has been accepted,
-  // so one register per channel is enough.
+  // A held request keeps the check, the FLUSH mark and the zeroize mark of
+  // its acceptance. A skid buffer holds a request only while nothing newer
+  // has been accepted, so one register per channel is enough.
   assign ar_held = !ar_skid_in_ready;
   assign aw_held = !aw_skid_in_ready;
 
@@ -297,11 +299,15 @@ module ade_mec_host
     if (!rst_n) begin
       ar_check_q <= HCHK_STATE;
       ar_flush_q <= 1'b0;
+      ar_quiet_q <= 1'b1;
       aw_check_q <= HCHK_STATE;
       aw_flush_q <= 1'b0;
+      aw_quiet_q <= 1'b1;
     end else begin
       if (ar_accept) ar_check_q <= ar_check_now;
       if (aw_accept) aw_check_q <= aw_check_now;
+      if (ar_accept) ar_quiet_q <= ctl_zeroize;
+      if (aw_accept) aw_quiet_q <= ctl_zeroize;
       ar_flush_q <= ar_accept ? in_flush : (ar_flush_q && in_flush);
       aw_flush_q <= aw_accept ? in_flush : (aw_flush_q && in_flush);
     end
@@ -318,8 +324,9 @@ module ade_mec_host
   // A full event queue holds back every request of its channel, refused or
   // not, so the checks stay off the valid path. It fills only with four
   // refused bursts whose responses are still owed.
-  assign ar_event = (ar_check != HCHK_OK) && !ctl_zeroize;
-  assign aw_event = (aw_check != HCHK_OK) && !ctl_zeroize;
+  // A burst accepted during a zeroize raises no error
+  assign ar_event = (ar_check != HCHK_OK) && !(ar_held ? ar_quiet_q : ctl_zeroize);
+  assign aw_event = (aw_check != HCHK_OK) && !(aw_held ? aw_quiet_q : ctl_zeroize);
 
   assign ar_pass = ar_out_valid && !ar_flush_hold && ar_ev_room && !ar_order_block;
   assign aw_pass = aw_out_valid && !aw_flush_hold && aw_ev_room;
@@ -515,16 +522,35 @@ module ade_mec_host
   );
 
   // A response still in a skid buffer when a zeroize starts leaves as SLVERR
-  // with zero data, so no plaintext and no OKAY leaves after the command.
+  // with zero data, so no plaintext and no OKAY leaves after the command. A
+  // beat still waiting when the zeroize ends keeps that form until taken.
+  logic r_scrub;
+  logic r_scrub_q;
+  logic b_scrub;
+  logic b_scrub_q;
+
+  assign r_scrub = ctl_zeroize || r_scrub_q;
+  assign b_scrub = ctl_zeroize || b_scrub_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_scrub_q <= 1'b0;
+      b_scrub_q <= 1'b0;
+    end else begin
+      r_scrub_q <= r_scrub && host_rvalid && !host_rready;
+      b_scrub_q <= b_scrub && host_bvalid && !host_bready;
+    end
+  end
+
   assign host_rvalid = r_out_valid;
   assign host_rid    = r_out.id;
   assign host_rlast  = r_out.last;
-  assign host_rdata  = ctl_zeroize ? '0 : r_out.data;
-  assign host_rresp  = ctl_zeroize ? RESP_SLVERR : r_out.resp;
+  assign host_rdata  = r_scrub ? '0 : r_out.data;
+  assign host_rresp  = r_scrub ? RESP_SLVERR : r_out.resp;
 
   assign host_bvalid = b_out_valid;
   assign host_bid    = b_out.id;
-  assign host_bresp  = ctl_zeroize ? RESP_SLVERR : b_out.resp;
+  assign host_bresp  = b_scrub ? RESP_SLVERR : b_out.resp;
 
   // ==========================================================================
   // Error events
@@ -570,7 +596,7 @@ module ade_mec_host
       .room         (ar_ev_room),
       .response     (r_response),
       .response_resp(axi_resp_e'(host_rresp)),
-      .zeroize      (ctl_zeroize),
+      .zeroize      (r_scrub),
       .locked       (locked),
       .due_valid    (rd_due_valid),
       .due_check    (rd_due_check),
@@ -589,7 +615,7 @@ module ade_mec_host
       .room         (aw_ev_room),
       .response     (b_response),
       .response_resp(axi_resp_e'(host_bresp)),
-      .zeroize      (ctl_zeroize),
+      .zeroize      (b_scrub),
       .locked       (locked),
       .due_valid    (wr_due_valid),
       .due_check    (wr_due_check),
