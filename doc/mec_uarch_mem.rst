@@ -100,7 +100,8 @@ falls only behind a waiting data beat. Beats of one ID arrive in order, so
 the beat number is a 2-bit count per ID, cleared by the last beat. A beat
 with a response other than OKAY carries ``error``. B is taken in every cycle
 after reset, registered and sent to the request unit (DATA and MAC) or the
-tree unit (NODE). During a zeroize every R beat and B is taken and dropped.
+tree unit (NODE). During a zeroize every R beat and B is taken and dropped,
+so a data beat offered to the XTS unit is withdrawn when a zeroize starts.
 
 Idle
 ----
@@ -123,10 +124,11 @@ a_aw_hold, a_w_hold
 a_ar_shape,          size 16 bytes, INCR, len 0 for MAC and 3 otherwise, no
 a_aw_shape           reserved kind
 a_bready             ``mem_bready`` is high in every cycle after reset
-a_rready_data        ``mem_rready`` is low only behind a data beat and never
-                     during a zeroize
+a_rready_data        ``mem_rready`` is low only behind a data beat
+a_rready_zeroize     ``mem_rready`` is high from the second cycle of a zeroize
 a_rready_bound       ``mem_rready`` is never low for 64 cycles in a row
-a_cipher_hold        a data beat offered to the XTS unit stays until taken
+a_cipher_hold        a data beat offered to the XTS unit stays until taken,
+                     unless a zeroize starts
 a_wdata_room         the data queue has room for every block the XTS unit
                      sends
 a_issue              no AR or AW is loaded outside INIT, READY and FLUSH or

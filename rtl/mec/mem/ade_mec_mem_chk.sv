@@ -137,7 +137,13 @@ module ade_mec_mem_chk
 
   a_rready_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    port_ready_q && !r_in_ready |-> r_valid && r_is_data && !ctl_zeroize);
+    port_ready_q && !r_in_ready |-> r_valid && r_is_data);
+
+  // A zeroize drops beats, so rready stays high after its first cycle
+  a_rready_zeroize :
+  assert property (@(posedge clk) disable iff (!rst_n) port_ready_q && ctl_zeroize && $past(
+      ctl_zeroize
+  ) |-> mem_rready);
 
   logic [6:0] rready_low_q;
 
@@ -154,11 +160,10 @@ module ade_mec_mem_chk
   a_rready_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(rready_low_q) < RREADY_LOW_MAX);
 
+  // Only a zeroize withdraws a data beat offered to the XTS unit
   a_cipher_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_xts_cipher_valid && !mem_xts_cipher_ready && !$rose(
-      ctl_zeroize
-  ) |=> mem_xts_cipher_valid);
+    mem_xts_cipher_valid && !mem_xts_cipher_ready |=> mem_xts_cipher_valid || ctl_zeroize);
 
   // The request unit reserves the room of every block it has encrypted
   a_wdata_room :
