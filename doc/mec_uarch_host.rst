@@ -6,22 +6,23 @@ Structure
 
 The host port (``ade_mec_host``) is the AXI4 slave of the block. Every host
 channel passes through a bypass skid buffer (``ade_skid``), so each ready
-towards the host comes from a flop. The requests are checked between the skid
-buffer and the request unit, and the responses of the request unit leave
-through their own skid buffers unchanged. The unit holds no line data. The
-submodules and queues are listed in the following table.
+towards the host comes from a flop. A request is checked on the port side of
+its skid buffer as it is accepted, and passed to the request unit with its
+check. The responses of the request unit leave through their own skid buffers,
+so the only line data the unit holds is one R beat. The submodules and queues
+are listed in the following table.
 
-===================  ==========================================================
-Part                 Contents
-===================  ==========================================================
-u_ar_skid, u_aw_skid request fields (ID, address, len, size, burst)
-u_w_skid             W beat with the last flag counted from ``awlen``
-u_r_skid, u_b_skid   responses of the request unit
-u_owed               ``ade_fifo`` of the ``awlen`` of every accepted AW whose W
-                     beats are owed, REQ_DEPTH + 2 deep
-u_rd_evq, u_wr_evq   ``ade_mec_host_evq``, four refused bursts per channel that
-                     wait for their response
-===================  ==========================================================
+=========================  ====================================================
+Part                       Contents
+=========================  ====================================================
+u_ar_skid, u_aw_skid       request fields (ID, address, len, size, burst)
+u_w_skid                   W beat with the last flag counted from ``awlen``
+u_r_skid, u_b_skid         responses of the request unit
+u_owed                     ``ade_fifo`` of the ``awlen`` of every accepted AW
+                           whose W beats are owed, REQ_DEPTH + 2 deep
+u_rd_events, u_wr_events   ``ade_mec_host_events``, four refused bursts per
+                           channel that wait for their response
+=========================  ====================================================
 
 No channel accepts a transfer until the first clock edge after reset, because
 every host ready is gated by a flop that rises then.

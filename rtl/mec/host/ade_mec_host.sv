@@ -189,7 +189,7 @@ module ade_mec_host
   host_check_e ar_check;
   logic        ar_flush_hold;
   logic        ar_event;
-  logic        ar_ev_room;
+  logic        ar_event_room;
   logic        ar_order_block;
   logic        ar_pass;
 
@@ -208,7 +208,7 @@ module ade_mec_host
   host_check_e aw_check;
   logic        aw_flush_hold;
   logic        aw_event;
-  logic        aw_ev_room;
+  logic        aw_event_room;
   logic        aw_pass;
 
   assign ar_in = '{
@@ -328,8 +328,8 @@ module ade_mec_host
   assign ar_event = (ar_check != HCHK_OK) && !(ar_held ? ar_quiet_q : ctl_zeroize);
   assign aw_event = (aw_check != HCHK_OK) && !(aw_held ? aw_quiet_q : ctl_zeroize);
 
-  assign ar_pass = ar_out_valid && !ar_flush_hold && ar_ev_room && !ar_order_block;
-  assign aw_pass = aw_out_valid && !aw_flush_hold && aw_ev_room;
+  assign ar_pass = ar_out_valid && !ar_flush_hold && ar_event_room && !ar_order_block;
+  assign aw_pass = aw_out_valid && !aw_flush_hold && aw_event_room;
 
   assign host_req_ar_valid = ar_pass;
   assign host_req_ar = '{
@@ -586,14 +586,14 @@ module ade_mec_host
   assign b_response = host_bvalid && host_bready;
   assign locked     = ctl_state == ST_LOCKED;
 
-  ade_mec_host_evq u_rd_evq (
+  ade_mec_host_events u_rd_events (
       .clk          (clk),
       .rst_n        (rst_n),
       .handoff      (ar_handoff),
       .handoff_event(ar_event),
       .handoff_check(ar_check),
       .handoff_index(ar_out.addr[HADDR_W-1:6]),
-      .room         (ar_ev_room),
+      .room         (ar_event_room),
       .response     (r_response),
       .response_resp(axi_resp_e'(host_rresp)),
       .zeroize      (r_scrub),
@@ -605,14 +605,14 @@ module ade_mec_host
       .due_pop      (rd_due_pop)
   );
 
-  ade_mec_host_evq u_wr_evq (
+  ade_mec_host_events u_wr_events (
       .clk          (clk),
       .rst_n        (rst_n),
       .handoff      (aw_handoff),
       .handoff_event(aw_event),
       .handoff_check(aw_check),
       .handoff_index(aw_out.addr[HADDR_W-1:6]),
-      .room         (aw_ev_room),
+      .room         (aw_event_room),
       .response     (b_response),
       .response_resp(axi_resp_e'(host_bresp)),
       .zeroize      (b_scrub),

@@ -1,8 +1,8 @@
 // ============================================================================
-// ade_mec_host_evq.sv : refused-burst events held until their response
+// ade_mec_host_events.sv : refused-burst events held until their response
 // ============================================================================
 
-module ade_mec_host_evq
+module ade_mec_host_events
   import ade_mec_pkg::*;
 (
     input logic clk,
