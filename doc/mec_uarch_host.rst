@@ -99,7 +99,10 @@ buffers. From the cycle ``ctl_zeroize`` rises, a response still in a skid
 buffer leaves as SLVERR with zero data, so no plaintext and no OKAY leaves
 after the command. A beat that is still waiting when the zeroize ends keeps
 that form until it is taken, marked by one flop per channel. The payload of a
-waiting beat changes only in the cycle a zeroize starts.
+waiting beat changes only in the cycle a zeroize starts. Note that the data
+flops of the R skid buffer keep the last parked beat until another beat is
+parked. That beat is never sent again and no port reads it, but a zeroize does
+not clear it.
 
 Error events
 ------------
