@@ -321,13 +321,13 @@ module ade_mec_host
   assign ar_flush_hold = ar_held ? ar_flush_q : in_flush;
   assign aw_flush_hold = aw_held ? aw_flush_q : in_flush;
 
-  // A full event queue holds back every request of its channel, refused or
-  // not, so the checks stay off the valid path. It fills only with four
-  // refused bursts whose responses are still owed.
   // A burst accepted during a zeroize raises no error
   assign ar_event = (ar_check != HCHK_OK) && !(ar_held ? ar_quiet_q : ctl_zeroize);
   assign aw_event = (aw_check != HCHK_OK) && !(aw_held ? aw_quiet_q : ctl_zeroize);
 
+  // A full event queue holds back every request of its channel, refused or
+  // not, so the checks stay off the valid path. It fills only with four
+  // refused bursts whose responses are still owed.
   assign ar_pass = ar_out_valid && !ar_flush_hold && ar_event_room && !ar_order_block;
   assign aw_pass = aw_out_valid && !aw_flush_hold && aw_event_room;
 
