@@ -136,9 +136,9 @@ module ade_mec_mem
     end
   end
 
-  // New transactions only in INIT, READY and FLUSH. Once locked or zeroizing,
-  // W beats still owed are sent with no strobes, because their data may
-  // never come.
+  // New transactions only in INIT, READY and FLUSH. Once locked, off or
+  // zeroizing, W beats still owed are sent with no strobes, because their
+  // data may never come.
   assign issue_ok = !ctl_zeroize &&
       ((ctl_state == ST_INIT) || (ctl_state == ST_READY) || (ctl_state == ST_FLUSH));
   assign abandon = ctl_zeroize || (ctl_state == ST_LOCKED) || (ctl_state == ST_OFF);
