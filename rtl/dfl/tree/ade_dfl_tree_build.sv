@@ -32,7 +32,8 @@ module ade_dfl_tree_build #(
   localparam int NUM_W = SYM_W + 1;
   localparam int NODES = SYMS / 2;
   localparam int STACK = SYMS - 1;
-  localparam int DEPTH_STEP = 4;
+  localparam int DEPTH_STEP = 8;
+  localparam int TAKE_W = $clog2(2 * DEPTH_STEP + 1);
 
   typedef enum logic [2:0] {
     PH_IDLE,
@@ -45,92 +46,104 @@ module ade_dfl_tree_build #(
     PH_DONE
   } phase_e;
 
-  phase_e               phase_q;
+  phase_e                  phase_q;
 
   // Leaves sorted by count, then symbol
-  logic   [   SYMS-1:0] leaf_valid_q;
-  logic   [COUNT_W-1:0] leaf_count_q       [   SYMS];
-  logic   [  SYM_W-1:0] leaf_sym_q         [   SYMS];
-  logic   [   SYMS-1:0] leaf_stays;
+  logic   [      SYMS-1:0] leaf_valid_q;
+  logic   [   COUNT_W-1:0] leaf_count_q       [        SYMS];
+  logic   [     SYM_W-1:0] leaf_sym_q         [        SYMS];
+  logic   [      SYMS-1:0] leaf_stays;
 
   // Node queue and internal children per node, newest first
-  logic   [  NODES-1:0] node_valid_q;
-  logic   [COUNT_W-1:0] node_weight_q      [  NODES];
-  logic   [        1:0] child_q            [  STACK];
+  logic   [     NODES-1:0] node_valid_q;
+  logic   [   COUNT_W-1:0] node_weight_q      [       NODES];
+  logic   [           1:0] child_q            [       STACK];
 
   // Rank of each symbol along the sorted list
-  logic   [   SYMS-1:0] has_len_q;
-  logic   [  SYM_W-1:0] rank_q             [   SYMS];
-  logic   [  SYM_W-1:0] rank_next_q;
+  logic   [      SYMS-1:0] has_len_q;
+  logic   [     SYM_W-1:0] rank_q             [        SYMS];
+  logic   [     SYM_W-1:0] rank_next_q;
 
-  logic   [  NUM_W-1:0] used_q;
-  logic   [  SYM_W-1:0] first_used_q;
-  logic   [  SYM_W-1:0] top_sym_q;
-  logic   [  SYM_W-1:0] steps_left_q;
-  logic   [  SYM_W-1:0] few_first;
-  logic   [  SYM_W-1:0] few_other;
+  logic   [     NUM_W-1:0] used_q;
+  logic   [     SYM_W-1:0] first_used_q;
+  logic   [     SYM_W-1:0] top_sym_q;
+  logic   [     SYM_W-1:0] steps_left_q;
+  logic   [     SYM_W-1:0] few_first;
+  logic   [     SYM_W-1:0] few_other;
 
   // Merge step
-  logic                 first_leaf;
-  logic                 second_leaf;
-  logic   [COUNT_W-1:0] sum_leaves;
-  logic   [COUNT_W-1:0] sum_mixed;
-  logic   [COUNT_W-1:0] sum_nodes;
-  logic   [COUNT_W-1:0] weight_sum;
-  logic   [        1:0] leaf_take;
-  logic   [        1:0] node_take;
-  logic   [  NODES-1:0] node_kept;
-  logic   [  NODES-1:0] node_append;
+  logic                    first_leaf;
+  logic                    second_leaf;
+  logic   [   COUNT_W-1:0] sum_leaves;
+  logic   [   COUNT_W-1:0] sum_mixed;
+  logic   [   COUNT_W-1:0] sum_nodes;
+  logic   [   COUNT_W-1:0] weight_sum;
+  logic   [           1:0] leaf_take;
+  logic   [           1:0] node_take;
+  logic   [     NODES-1:0] node_kept;
+  logic   [     NODES-1:0] node_append;
 
   // Depth pass
-  logic   [  SYM_W-1:0] depth_q;
-  logic   [  SYM_W-1:0] level_nodes_q;
-  logic   [  SYM_W-1:0] level_left_q;
-  logic   [  SYM_W-1:0] child_sum_q;
-  logic   [  SYM_W-1:0] depth_take;
-  logic   [  SYM_W-1:0] child_sum;
-  logic   [  SYM_W-1:0] level_left;
-  logic   [  NUM_W-1:0] level_leaves;
-  logic   [  LEN_W-1:0] level_index;
-  logic                 level_deep;
+  logic   [     SYM_W-1:0] depth_q;
+  logic   [     SYM_W-1:0] level_nodes_q;
+  logic   [     SYM_W-1:0] level_left_q;
+  logic   [     SYM_W-1:0] child_sum_q;
+  logic   [     SYM_W-1:0] depth_take;
+  logic   [DEPTH_STEP-1:0] child_mask;
+  logic   [           2:0] child_pair         [DEPTH_STEP/2];
+  logic   [    TAKE_W-1:0] child_take;
+  logic   [     SYM_W-1:0] child_sum;
+  logic   [     SYM_W-1:0] level_left;
+  logic   [     NUM_W-1:0] level_leaves;
+  logic   [     LEN_W-1:0] level_index;
+  logic                    level_deep;
 
   // Length counts and overflow fix
-  logic   [  NUM_W-1:0] bl_count_q         [LIMIT+1];
-  logic   [  NUM_W-1:0] overflow_q;
-  logic   [  LEN_W-1:0] fix_index;
-  logic                 fix_batch;
-  logic                 fix_pair;
-  logic   [        1:0] fix_follow;
-  logic   [  NUM_W-1:0] fix_half;
-  logic   [  NUM_W-1:0] fix_steps;
-  logic   [  NUM_W-1:0] fix_drop;
-  logic                 fix_found;
+  logic   [     NUM_W-1:0] bl_count_q         [     LIMIT+1];
+  logic   [     NUM_W-1:0] overflow_q;
+  logic   [     LEN_W-1:0] fix_index;
+  logic                    fix_batch;
+  logic                    fix_pair;
+  logic   [           1:0] fix_follow;
+  logic   [     NUM_W-1:0] fix_half;
+  logic   [     NUM_W-1:0] fix_steps;
+  logic   [     NUM_W-1:0] fix_drop;
+  logic                    fix_found;
 
   // Canonical codes and rank bounds
-  logic   [  LEN_W-1:0] code_step_q;
-  logic   [    LIMIT:0] code_run_q;
-  logic   [    LIMIT:0] code_run;
-  logic   [  NUM_W-1:0] bound_run_q;
-  logic   [  NUM_W-1:0] bound_run;
-  logic   [  LEN_W-1:0] bound_index;
-  logic   [  LIMIT-1:0] next_code_q        [LIMIT+1];
-  logic   [  NUM_W-1:0] bound_q            [LIMIT+1];
+  logic   [     LEN_W-1:0] code_step_q;
+  logic   [       LIMIT:0] code_run_q;
+  logic   [       LIMIT:0] code_run;
+  logic   [       LIMIT:0] code_run_pair;
+  logic   [     NUM_W-1:0] bound_run_q;
+  logic   [     NUM_W-1:0] bound_run;
+  logic   [     NUM_W-1:0] bound_run_pair;
+  logic   [     LEN_W-1:0] bound_index;
+  logic   [     LEN_W-1:0] bound_index_pair;
+  logic                    code_pair;
+  logic   [     LEN_W-1:0] fetch_step;
+  logic   [     NUM_W-1:0] code_low_q;
+  logic   [     NUM_W-1:0] code_high_q;
+  logic   [     NUM_W-1:0] bound_high_q;
+  logic   [     NUM_W-1:0] bound_low_q;
+  logic   [     LIMIT-1:0] next_code_q        [     LIMIT+1];
+  logic   [     NUM_W-1:0] bound_q            [     LIMIT+1];
 
   // Walk
-  logic                 walk_valid_q;
-  logic   [  LEN_W-1:0] walk_len_q;
-  logic   [  LEN_W-1:0] walk_len;
-  logic   [  SYM_W-1:0] walk_rank;
-  logic                 walk_has_len;
-  logic                 rank_valid_q;
-  logic   [  SYM_W-1:0] walk_rank_q;
-  logic                 walk_has_len_q;
-  logic   [  LIMIT-1:0] walk_code;
-  logic   [  LIMIT-1:0] walk_code_reversed;
-  logic   [    LEN_W:0] walk_shift;
-  logic                 code_valid_q;
-  logic   [  LEN_W-1:0] code_len_q;
-  logic   [  LIMIT-1:0] code_bits_q;
+  logic                    walk_valid_q;
+  logic   [     LEN_W-1:0] walk_len_q;
+  logic   [     LEN_W-1:0] walk_len;
+  logic   [     SYM_W-1:0] walk_rank;
+  logic                    walk_has_len;
+  logic                    rank_valid_q;
+  logic   [     SYM_W-1:0] walk_rank_q;
+  logic                    walk_has_len_q;
+  logic   [     LIMIT-1:0] walk_code;
+  logic   [     LIMIT-1:0] walk_code_reversed;
+  logic   [       LEN_W:0] walk_shift;
+  logic                    code_valid_q;
+  logic   [     LEN_W-1:0] code_len_q;
+  logic   [     LIMIT-1:0] code_bits_q;
 
   // ==========================================================================
   // Insertion into the sorted list
@@ -183,18 +196,24 @@ module ade_dfl_tree_build #(
   // ==========================================================================
 
   // The nodes leave the stack root first, which is breadth-first order, so
-  // the internal nodes of one depth are consecutive. Up to four are taken a
+  // the internal nodes of one depth are consecutive. Up to eight are taken a
   // cycle, never across a depth.
   always_comb begin
     depth_take = (level_left_q < SYM_W'(DEPTH_STEP)) ? level_left_q : SYM_W'(DEPTH_STEP);
-    child_sum  = child_sum_q;
-    for (int j = 0; j < DEPTH_STEP; j++) begin
-      if (SYM_W'(j) < depth_take) child_sum = child_sum + SYM_W'(child_q[j]);
+    for (int j = 0; j < DEPTH_STEP; j++) child_mask[j] = (level_left_q > SYM_W'(j));
+
+    // Masked pairs, then one sum, which keeps the eight adds off a chain
+    child_take = '0;
+    for (int p = 0; p < DEPTH_STEP / 2; p++) begin
+      child_pair[p] = 3'(child_q[2*p] & {2{child_mask[2*p]}}) +
+          3'(child_q[2*p+1] & {2{child_mask[2*p+1]}});
+      child_take = child_take + TAKE_W'(child_pair[p]);
     end
-    level_left   = level_left_q - depth_take;
+    child_sum = child_sum_q + SYM_W'(child_take);
+    level_left = level_left_q - depth_take;
     level_leaves = {level_nodes_q, 1'b0} - NUM_W'(child_sum);
-    level_deep   = (NUM_W'(depth_q) + 1'b1) > NUM_W'(LIMIT);
-    level_index  = level_deep ? LEN_W'(LIMIT) : LEN_W'(depth_q + 1'b1);
+    level_deep = (NUM_W'(depth_q) + 1'b1) > NUM_W'(LIMIT);
+    level_index = level_deep ? LEN_W'(LIMIT) : LEN_W'(depth_q + 1'b1);
   end
 
   // ==========================================================================
@@ -229,10 +248,29 @@ module ade_dfl_tree_build #(
     fix_drop = {fix_steps[NUM_W-2:0], 1'b0};
   end
 
+  // Two lengths a cycle, the second one only while it is within the limit.
+  // The counts of each step are read a cycle ahead, which keeps the count
+  // multiplexers off the path through the adds.
   always_comb begin
-    code_run = (code_run_q + (LIMIT + 1)'(bl_count_q[code_step_q-1'b1])) << 1;
+    fetch_step = (phase_q == PH_CODES) ? code_step_q + LEN_W'(2) : LEN_W'(1);
+    code_run = (code_run_q + (LIMIT + 1)'(code_low_q)) << 1;
     bound_index = LEN_W'((LEN_W + 1)'(LIMIT + 1) - (LEN_W + 1)'(code_step_q));
-    bound_run = bound_run_q + bl_count_q[bound_index];
+    bound_run = bound_run_q + bound_high_q;
+    code_pair = (code_step_q < LEN_W'(LIMIT));
+    bound_index_pair = bound_index - 1'b1;
+    code_run_pair = (code_run_q << 2) + ((LIMIT + 1)'(code_low_q) << 2) +
+        ((LIMIT + 1)'(code_high_q) << 1);
+    bound_run_pair = bound_run_q + bound_high_q + bound_low_q;
+  end
+
+  // The step that follows PH_FEW sees the two lengths of 1 that it writes
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_FIX || phase_q == PH_FEW || phase_q == PH_CODES) begin
+      code_low_q   <= bl_count_q[fetch_step-1'b1];
+      code_high_q  <= (phase_q == PH_FEW) ? NUM_W'(2) : bl_count_q[fetch_step];
+      bound_high_q <= bl_count_q[LEN_W'((LEN_W+1)'(LIMIT+1)-(LEN_W+1)'(fetch_step))];
+      bound_low_q  <= bl_count_q[LEN_W'((LEN_W+1)'(LIMIT)-(LEN_W+1)'(fetch_step))];
+    end
   end
 
   // ==========================================================================
@@ -310,8 +348,8 @@ module ade_dfl_tree_build #(
         end
 
         PH_CODES: begin
-          code_step_q <= code_step_q + 1'b1;
-          if (code_step_q == LEN_W'(LIMIT)) phase_q <= PH_DONE;
+          code_step_q <= code_step_q + LEN_W'(2);
+          if (code_step_q >= LEN_W'(LIMIT - 1)) phase_q <= PH_DONE;
         end
 
         default: ;
@@ -468,8 +506,8 @@ module ade_dfl_tree_build #(
       end
 
       if (phase_q == PH_CODES) begin
-        code_run_q  <= code_run;
-        bound_run_q <= bound_run;
+        code_run_q  <= code_pair ? code_run_pair : code_run;
+        bound_run_q <= code_pair ? bound_run_pair : bound_run;
       end
     end
   end
@@ -478,6 +516,10 @@ module ade_dfl_tree_build #(
     if (phase_q == PH_CODES) begin
       next_code_q[code_step_q] <= code_run[LIMIT-1:0];
       bound_q[bound_index]     <= bound_run;
+      if (code_pair) begin
+        next_code_q[code_step_q+1'b1] <= code_run_pair[LIMIT-1:0];
+        bound_q[bound_index_pair]     <= bound_run_pair;
+      end
     end
 
     if (walk_valid_q && walk_len_q != '0) begin
