@@ -543,14 +543,14 @@ Step              Cycles           Work
 take and settle   3                descriptor taken, buffer named, counts settle
 scan              286 + 3          counts read, leaves sorted, fixed size summed
 merge             285              two-queue merge, one node per cycle
-depth pass        up to 86         leaf counts per depth, four nodes per cycle
+depth pass        up to 52         leaf counts per depth, eight nodes per cycle
 length limit      up to 102        one step per cycle, the steps at LIMIT - 1 and
                                    those that follow a step at LIMIT - 2 together
                                    (section 6.3)
-codes             15               first code and rank bound of each length
+codes             8                first code and rank bound, two lengths per cycle
 walk              316 + 6          LITLEN and DIST entries, run-length coding,
                                    dynamic data size
-code-length code  up to 90         scan, merge, depth pass, limit, codes and walk of
+code-length code  up to 86         scan, merge, depth pass, limit, codes and walk of
                                    the 19 symbols
 sizes and choice  2                three sizes, block type
 table writes      up to 343        HEADER (dynamic: 1 + HCLEN entries, then a
@@ -572,11 +572,15 @@ the sorted list, and each new node pushes its number of internal children
 
 Parent links run in creation order, so the stack read from the root down is
 the breadth-first order of the tree, and the internal nodes of one depth are
-consecutive. The depth pass takes up to four nodes per cycle from the stack,
-never across a depth, and counts the leaves of depth d + 1 as twice the
-internal nodes of depth d less the internal nodes of depth d + 1. Leaves
-deeper than the limit count at the limit. The overflow counts every node
-deeper than the limit, twice the internal nodes of each depth from LIMIT on.
+consecutive. The depth pass takes up to eight nodes per cycle from the
+stack, never across a depth, and counts the leaves of depth d + 1 as twice
+the internal nodes of depth d less the internal nodes of depth d + 1. Its
+cycles are the internal nodes of each depth divided by eight and rounded up,
+summed over the depths. A tree has at most 285 internal nodes, and they lie
+on at most 19 depths at 16 KiB and 16 at 4 KiB (section 6.3), so the pass
+takes at most 52 and 49 cycles. Leaves deeper than the limit count at the
+limit. The overflow counts every node deeper than the limit, twice the
+internal nodes of each depth from LIMIT on.
 
 The length limit of the specification then runs one step per cycle. While
 the deepest length below the limit is LIMIT - 1, every step uses that same
@@ -587,10 +591,12 @@ bounds the number of cycles.
 
 From the length counts the builder forms the first canonical code of each
 length and, for each length k, the number of ranks that get a length of k or
-more. The length of a symbol then follows from its rank by comparison with
-those bounds, so no pass over the sorted list is needed. When fewer than two
-symbols of an alphabet are used, a one-cycle step gives the two symbols that
-the specification names the ranks 0 and 1 and two lengths of 1.
+more, two lengths per cycle. The counts of each cycle are read into
+registers in the cycle before, so the adds start from flops. The length of a
+symbol then follows from its rank by comparison with those bounds, so no
+pass over the sorted list is needed. When fewer than two symbols of an
+alphabet are used, a one-cycle step gives the two symbols that the
+specification names the ranks 0 and 1 and two lengths of 1.
 
 The walk presents every symbol of an alphabet in ascending order. Three
 cycles later the builder returns its length and its code, bit-reversed for
@@ -693,16 +699,17 @@ literal/length, 16 KiB  518       102      78           overflow argument, cycle
 The searches (``make -C dv/dfl/unit/tree limit-bound``) take about 20
 seconds. The worst code-length profile is reached by the counts 1 (13
 symbols), 9, 14, 23, 37, 60 and 97 (total 253). At 16 KiB the cycle search
-finds profiles with 102 cycles and none with 103, one cycle above the 101
-that the budget leaves. One of them has 1, 1, 1, 1, 1, 1, 1, 0, 2, 0, 3, 1,
-0, 1, 0, 9 and 262 leaves at depths 1 to 17. The least count total that
-gives such a profile was not computed, so the bound is not closed. The unit
-testbench (``make -C dv/dfl/unit/tree test``) builds its ``limit_litlen``
-block at each build's block size from counts of 1 under a chain of counts,
-each the least that keeps the chain, and takes the flat and chain sizes with
-the most limit cycles. At 16 KiB this is 217 flat symbols under a chain of 9 (count total
-16,375, overflow 306, 78 cycles), and at 4 KiB 19 under 11 (3,947, overflow 6,
-4 cycles). Its codes match the model, and the block takes 1,413 cycles at
+finds profiles with 102 cycles and none with 103, so the bound is 102
+cycles, 44 below the 146 that the other steps leave (section 6.6). One of
+them has 1, 1, 1, 1, 1, 1, 1, 0, 2, 0, 3, 1, 0, 1, 0, 9 and 262 leaves at
+depths 1 to 17. The least count total that gives such a profile was not
+computed, so the bound may not be reached. The unit testbench (``make -C
+dv/dfl/unit/tree test``) builds its ``limit_litlen`` block at each build's
+block size from counts of 1 under a chain of counts, each the least that
+keeps the chain, and takes the flat and chain sizes with the most limit
+cycles. At 16 KiB this is 217 flat symbols under a chain of 9 (count total
+16,375, overflow 306, 78 cycles), and at 4 KiB 19 under 11 (3,947, overflow
+6, 4 cycles). Its codes match the model, and the block takes 1,377 cycles at
 16 KiB.
 
 6.4 Run-length coding
@@ -759,18 +766,28 @@ The decisions that the specification leaves to the unit are these.
 --------------------------
 
 The builder must finish a block within 1,536 cycles of taking its
-descriptor. The step counts of section 6.1 add up to 1,435 cycles without
-the length limit, which leaves 101 cycles for it. By these counts the budget
-holds at 4 KiB, where the limit takes at most 15 cycles, but it is not shown
-at 16 KiB, where the bound of section 6.3 is 138 cycles and the most found
-is 78. The budget assertion checks every block in simulation. The unit
-testbench (``make -C dv/dfl/unit/tree test``) measures its worst block at
-1,413 cycles (``limit_litlen``) and the mean at 1,110 at 16 KiB, and 1,390
-and 1,092 at 4 KiB. A fixed or stored block whose counts
-hold few symbols still scans and walks every symbol, about 1,000 cycles. A
-wait for a busy table set adds to these figures. One block is in the unit at
-a time, and the next descriptor is taken in the cycle after the encoder
-takes the offer.
+descriptor. The derived worst case of each build is listed in the following
+table, from the step counts of section 6.1 and the length-limit bound of
+section 6.3.
+
+=====================================  ==========  =========
+Figure                                 16 KiB      4 KiB
+=====================================  ==========  =========
+steps without the length limit         1,390       1,387
+length limit, bound of section 6.3     102         6
+worst case                             1,492       1,393
+margin to the 1,536-cycle budget       44          143
+=====================================  ==========  =========
+
+Without the length limit the two builds differ only in the depth pass (52
+and 49 cycles). The budget assertion checks every block in simulation. The
+unit testbench (``make -C dv/dfl/unit/tree test``) measures its worst block
+at 1,377 cycles (``limit_litlen``) and the mean at 1,089 at 16 KiB, and
+1,345 and 1,072 at 4 KiB. A fixed or stored block whose counts hold few
+symbols still scans and walks every symbol, about 1,000 cycles. A wait for a
+busy table set adds to these figures. One block is in the unit at a time,
+and the next descriptor is taken in the cycle after the encoder takes the
+offer.
 
 Most of the registers are in the literal/length builder's shift arrays
 (leaves, nodes, stack and ranks, about 12,900 bits).

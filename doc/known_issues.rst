@@ -245,10 +245,17 @@ following table.
        run. It passed once on the current design.
    * - Netlist slack before repair
      - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
-       every unit and the top (+67.9 ps), but the netlist as written has
-       negative slack (the top -1,217.8 ps, ade_dfl_copy -1,027.3 ps,
-       ade_dfl_match -543.5 ps) on high-fanout nets that synthesis leaves to
-       layout buffering.
+       every unit and the top (+85.5 ps), but the netlist as written has
+       negative slack (the top -1,256.6 ps, ade_dfl_copy -1,027.3 ps,
+       ade_dfl_match -543.5 ps, ade_dfl_tree -74.9 ps) on high-fanout nets
+       that synthesis leaves to layout buffering.
+   * - Tree builder steps not proved equal
+     - The depth pass of the code builders takes eight nodes per cycle and
+       the code step two lengths, so ade_dfl_tree finishes a block in fewer
+       cycles than the revision before and is not cycle-equal to it, and no
+       ``make equiv-rtl`` was run. Its codes, sizes and block types rest on
+       the model comparison of ``make -C dv/dfl test`` and ``test-min``, the
+       tree unit bench at both builds and mutant row 55.
    * - Decoder split not proved equal
      - ``make equiv-rtl UNIT=ade_dfl_dec`` against the revision before the
        split into sequencer and code-length stages ended without a verdict
@@ -258,8 +265,9 @@ following table.
        the decoder unit bench and the seven moved mutant rows.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
-       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps and
-       ade_dfl_copy by 10.2 ps, short of an aim of 50 ps. Synthesis trades
+       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps,
+       ade_dfl_copy by 10.2 ps and ade_dfl_tree by 29.0 ps, short of an aim
+       of 50 ps. Synthesis trades
        spare time for area, and by its own guess builds of the matcher and
        the copy engine for speed would leave about 870 ps and 1,120 ps. The
        worst estimated paths run from the parse's continuation ring to a
@@ -279,17 +287,17 @@ following table.
        checked through the parser's history read port, which holds the
        pipeline. The matcher then takes about 7.5 bytes per cycle on text.
        The encoder sets the compress rate on text, so the target is met.
-   * - Tree builder bound
-     - The budget of 1,536 cycles per block is shown for 4 KiB blocks and
-       for the code-length alphabet (microarchitecture section 6.3), but not
-       for the literal/length alphabet of a 16 KiB block. There the search
-       over depth profiles and weight floors bounds the length limit at 102
-       cycles, one more than the 101 that the other steps leave
-       (``make -C dv/dfl/unit/tree limit-bound``). The most found from a
-       count set is 78 cycles, and the worst block takes 1,413 cycles
-       (``make -C dv/dfl/unit/tree test``). The least count total of the
-       102-cycle profiles was not computed. The budget assertion checks every
-       simulated block.
+   * - Tree builder budget by derivation
+     - The budget of 1,536 cycles per block holds by the step counts and the
+       length-limit bound of microarchitecture section 6.6, with a worst
+       case of 1,492 cycles at 16 KiB and 1,393 at 4 KiB. At 16 KiB the
+       length limit is bounded at 102 cycles by the search over depth
+       profiles and weight floors (``make -C dv/dfl/unit/tree limit-bound``),
+       a program and not a proof checked by a tool, and the least count
+       total of its 102-cycle profiles was not computed. The most found from
+       a count set is 78 cycles, and the worst simulated block takes 1,377
+       cycles (``make -C dv/dfl/unit/tree test``). The budget assertion
+       checks every simulated block.
    * - Unit size
      - ade_dfl_enc (145,520 cells after synthesis at the min build, with
        about 27,000 table flops), ade_dfl_dec (108,244) and ade_dfl_tree
