@@ -301,7 +301,7 @@ following table.
    * - Unit size
      - ade_dfl_enc (145,520 cells after synthesis at the min build, with
        about 27,000 table flops), ade_dfl_dec (108,244) and ade_dfl_tree
-       (82,456) are above the 40,000 cells up to which a block is laid out
+       (85,222) are above the 40,000 cells up to which a block is laid out
        whole, so each is laid out alone as one unit.
    * - Timed register tests without a planted fault
      - The tests that place a completion pop or an IRQ_STATUS clear in the

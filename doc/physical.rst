@@ -388,7 +388,7 @@ Unit             Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC se
 ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass
 ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass
 ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass
-ade_dfl_tree    91,902       0    12,985   96,283    0     387.5     74.4   1,142.7     23.8  pass
+ade_dfl_tree    94,369       0    13,286   98,766    0     383.9     70.3   1,139.4     24.0  pass
 ade_dfl_enc    161,390       0    21,966  160,295    0     801.6     62.7   1,241.4     23.3  exit 2
 ade_dfl_dec    127,207       0    18,416  126,495    0     574.0     71.1   1,249.8     23.3  exit 2
 ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass
@@ -404,18 +404,21 @@ Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis
 ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620         1,216  78 x 78
 ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
 ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
-ade_dfl_tree         856.0       150.0      1,244.1       110.8           82,456           921  179 x 179
+ade_dfl_tree         678.4       169.2      1,160.7       122.8           85,222           553  181 x 181
 ade_dfl_enc        1,284.3        62.7      1,458.3        67.7          145,520         7,806  231 x 231
 ade_dfl_dec        1,015.2       165.4      1,326.3       116.2          108,244        10,991  209 x 209
 ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure of both tables was measured by one call of ``make pnr
-BLOCK=dfl`` on the RTL for release 1.0, two units at a time and two threads
-for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The seven units took
-70 minutes, of which ``ade_dfl_enc`` and ``ade_dfl_dec`` spent 30 minutes each
-in the equivalence check. ``ade_dfl_enc`` took 22 minutes from synthesis to
-the routed layout.
+Every figure of both tables except those of ``ade_dfl_tree`` was measured
+by one call of ``make pnr BLOCK=dfl`` on the RTL for release 1.0, two units
+at a time and two threads for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``).
+The seven units took 70 minutes, of which ``ade_dfl_enc`` and
+``ade_dfl_dec`` spent 30 minutes each in the equivalence check.
+``ade_dfl_enc`` took 22 minutes from synthesis to the routed layout. The
+figures of ``ade_dfl_tree`` come from ``make pnr BLOCK=dfl
+UNIT=ade_dfl_tree`` on its current RTL, with four threads, which took 23
+minutes.
 
 Every unit is routed with no unrouted net and no violation, and no slack is
 negative at either corner. ``ade_dfl_enc`` and ``ade_dfl_dec`` do not pass,
