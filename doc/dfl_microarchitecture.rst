@@ -699,18 +699,18 @@ literal/length, 16 KiB  518       102      78           overflow argument, cycle
 The searches (``make -C dv/dfl/unit/tree limit-bound``) take about 20
 seconds. The worst code-length profile is reached by the counts 1 (13
 symbols), 9, 14, 23, 37, 60 and 97 (total 253). At 16 KiB the cycle search
-finds profiles with 102 cycles and none with 103, so the bound is 102
-cycles, 44 below the 146 that the other steps leave (section 6.6). One of
-them has 1, 1, 1, 1, 1, 1, 1, 0, 2, 0, 3, 1, 0, 1, 0, 9 and 262 leaves at
-depths 1 to 17. The least count total that gives such a profile was not
-computed, so the bound may not be reached. The unit testbench (``make -C
-dv/dfl/unit/tree test``) builds its ``limit_litlen`` block at each build's
-block size from counts of 1 under a chain of counts, each the least that
-keeps the chain, and takes the flat and chain sizes with the most limit
-cycles. At 16 KiB this is 217 flat symbols under a chain of 9 (count total
-16,375, overflow 306, 78 cycles), and at 4 KiB 19 under 11 (3,947, overflow
-6, 4 cycles). Its codes match the model, and the block takes 1,377 cycles at
-16 KiB.
+finds profiles with 102 cycles and none with 103. One of them has 1, 1, 1,
+1, 1, 1, 1, 0, 2, 0, 3, 1, 0, 1, 0, 9 and 262 leaves at depths 1 to 17. The
+bound of 102 cycles is 44 below the 146 that the other steps leave (section
+6.6). The least count total that gives such a profile was not computed, so
+the bound may not be reached. The unit testbench
+(``make -C dv/dfl/unit/tree test``) builds its ``limit_litlen`` block at
+each build's block size from counts of 1 under a chain of counts, each the
+least that keeps the chain, and takes the flat and chain sizes with the most
+limit cycles. At 16 KiB this is 217 flat symbols under a chain of 9 (count
+total 16,375, overflow 306, 78 cycles), and at 4 KiB 19 under 11 (3,947,
+overflow 6, 4 cycles). Its codes match the model, and the block takes 1,377
+cycles at 16 KiB.
 
 6.4 Run-length coding
 ---------------------
