@@ -458,8 +458,8 @@ ade_dfl_copy   None                  not run     pass
 8.3 Gate-Level Checks
 ---------------------
 
-The DEFLATE top is synthesized whole from the min build (429,176 cells
-with macros, 94,434 of them registers) and simulated without delays, as in
+The DEFLATE top is synthesized whole from the min build (433,389 cells
+with macros, 94,530 of them registers) and simulated without delays, as in
 section 5. The results are listed in the following table.
 
 ======================================  ==========================================  ========
@@ -471,7 +471,7 @@ Reset from unknown state                ``dv/gate/ade_dfl_gate_reset_tb.sv``    
 
 ``dfl_param_roundtrip`` is the min-build test that runs both directions, with
 12 compress jobs and 12 decompress jobs of zlib streams under backpressure.
-In the test the netlist compressed and decompressed 24 jobs in 21,981 cycles.
+In the test the netlist compressed and decompressed 24 jobs in 23,645 cycles.
 The model predicted a DISTANCE status for one decompress job, whose stream
 refers further back than the 4 KiB history of the min build, and the netlist
 reported it.
@@ -482,9 +482,11 @@ then requires the 11 control outputs (every ``valid`` and ``ready``,
 64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
 the same testbench saw the outputs unknown in all 64 cycles.
 
-Both checks ran in the call of section 8.1, which took 73 minutes with them
-and failed as a whole on the equivalence checks of ``ade_dfl_enc`` and
-``ade_dfl_dec``.
+Both checks first ran in the call of section 8.1, which took 73 minutes
+with them and failed as a whole on the equivalence checks of
+``ade_dfl_enc`` and ``ade_dfl_dec``. The figures above come from a second
+run of the same checks on the current RTL (``tools/pnr_gate.sh``, the recipe
+that ``make pnr`` calls), which took 9 minutes.
 
 8.4 Default Build
 -----------------
