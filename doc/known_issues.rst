@@ -265,15 +265,14 @@ following table.
        the decoder unit bench and the seven moved mutant rows.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
-       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps,
-       ade_dfl_copy by 10.2 ps and ade_dfl_tree by 29.0 ps, short of an aim
-       of 50 ps. Synthesis trades
-       spare time for area, and by its own guess builds of the matcher and
-       the copy engine for speed would leave about 870 ps and 1,120 ps. The
-       worst estimated paths run from the parse's continuation ring to a
-       history bank read enable and from the copy engine's token queue to
-       its accepted byte count. After layout at the min build the worst
-       setup slack at the slow corner is +265.8 ps in ade_dfl_match and
+       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps, ade_dfl_copy
+       by 10.2 ps and ade_dfl_tree by 29.0 ps, short of an aim of 50 ps.
+       Synthesis trades spare time for area, and by its own guess builds of
+       the matcher and the copy engine for speed would leave about 870 ps and
+       1,120 ps. The worst estimated paths run from the parse's continuation
+       ring to a history bank read enable and from the copy engine's token
+       queue to its accepted byte count. After layout at the min build the
+       worst setup slack at the slow corner is +265.8 ps in ade_dfl_match and
        +598.0 ps in ade_dfl_copy (``make pnr BLOCK=dfl``).
    * - Literal-only blocks
      - A block that holds only literals and is sent dynamic takes a cycle
@@ -288,9 +287,9 @@ following table.
        pipeline. The matcher then takes about 7.5 bytes per cycle on text.
        The encoder sets the compress rate on text, so the target is met.
    * - Tree builder budget by derivation
-     - The budget of 1,536 cycles per block holds by the step counts and the
-       length-limit bound of microarchitecture section 6.6, with a worst
-       case of 1,492 cycles at 16 KiB and 1,393 at 4 KiB. At 16 KiB the
+     - The budget of 1,536 cycles per block holds by the derived worst case
+       of microarchitecture section 6.6, 1,492 cycles at 16 KiB and 1,393 at
+       4 KiB. At 16 KiB the
        length limit is bounded at 102 cycles by the search over depth
        profiles and weight floors (``make -C dv/dfl/unit/tree limit-bound``),
        a program and not a proof checked by a tool, and the least count
