@@ -30,26 +30,26 @@ module tb_mec_tree
     output logic                   tree_ctl_hit,
 
     // Lookups
-    input  logic                 lookup_valid,
-    output logic                 lookup_ready,
-    input  logic [    TAG_W-1:0] lookup_tag,
-    input  logic [   LINE_W-1:0] lookup_line,
-    input  logic                 lookup_incr,
-    output logic                 result_valid,
-    output logic [    TAG_W-1:0] result_tag,
-    output logic [          1:0] result_status,
-    output logic [    CTR_W-1:0] result_counter,
-    output logic [  LEVEL_W-1:0] result_level,
-    input  logic                 req_tree_idle,
+    input  logic               lookup_valid,
+    output logic               lookup_ready,
+    input  logic [  TAG_W-1:0] lookup_tag,
+    input  logic [ LINE_W-1:0] lookup_line,
+    input  logic               lookup_incr,
+    output logic               result_valid,
+    output logic [  TAG_W-1:0] result_tag,
+    output logic [        1:0] result_status,
+    output logic [  CTR_W-1:0] result_counter,
+    output logic [LEVEL_W-1:0] result_level,
+    input  logic               req_tree_idle,
 
     // Pad jobs
-    output logic                  job_valid,
-    input  logic                  job_ready,
-    output logic [           1:0] job_kind,
-    output logic                  job_lane,
-    output logic [     CTX_W-1:0] job_ctx,
-    output logic [    BEAT_W-1:0] job_beat,
-    output logic [     BLK_W-1:0] job_block,
+    output logic              job_valid,
+    input  logic              job_ready,
+    output logic [       1:0] job_kind,
+    output logic              job_lane,
+    output logic [ CTX_W-1:0] job_ctx,
+    output logic [BEAT_W-1:0] job_beat,
+    output logic [ BLK_W-1:0] job_block,
 
     // MAC lanes
     output logic              block_valid,
@@ -101,24 +101,24 @@ module tb_mec_tree
   node_bresp_t  bresp;
 
   // Struct packing
-  assign state              = mec_state_e'(ctl_state);
-  assign cfg.data_base      = cfg_data_base;
-  assign cfg.meta_base      = cfg_meta_base;
-  assign cfg.lines_log      = cfg_lines_log;
-  assign cfg.lock_on_fail   = cfg_lock_on_fail;
-  assign lookup.tag         = lookup_tag;
-  assign lookup.line        = lookup_line;
-  assign lookup.incr        = lookup_incr;
-  assign rd_tag.ctx         = rd_tag_ctx;
-  assign rd_tag.tag         = rd_tag_value;
-  assign wr_tag.ctx         = wr_tag_ctx;
-  assign wr_tag.tag         = wr_tag_value;
-  assign rbeat.slot         = rbeat_slot;
-  assign rbeat.beat         = rbeat_beat;
-  assign rbeat.data         = rbeat_data;
-  assign rbeat.error        = rbeat_error;
-  assign bresp.slot         = bresp_slot;
-  assign bresp.error        = bresp_error;
+  assign state            = mec_state_e'(ctl_state);
+  assign cfg.data_base    = cfg_data_base;
+  assign cfg.meta_base    = cfg_meta_base;
+  assign cfg.lines_log    = cfg_lines_log;
+  assign cfg.lock_on_fail = cfg_lock_on_fail;
+  assign lookup.tag       = lookup_tag;
+  assign lookup.line      = lookup_line;
+  assign lookup.incr      = lookup_incr;
+  assign rd_tag.ctx       = rd_tag_ctx;
+  assign rd_tag.tag       = rd_tag_value;
+  assign wr_tag.ctx       = wr_tag_ctx;
+  assign wr_tag.tag       = wr_tag_value;
+  assign rbeat.slot       = rbeat_slot;
+  assign rbeat.beat       = rbeat_beat;
+  assign rbeat.data       = rbeat_data;
+  assign rbeat.error      = rbeat_error;
+  assign bresp.slot       = bresp_slot;
+  assign bresp.error      = bresp_error;
 
   ade_mec_tree u_tree (
       .clk                    (clk),

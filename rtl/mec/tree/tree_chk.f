@@ -1,0 +1,5 @@
+// ============================================================================
+// tree_chk.f : memory-encryption tree unit checkers
+// ============================================================================
+
+ade_mec_tree_chk.sv
