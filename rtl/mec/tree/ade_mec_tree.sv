@@ -80,82 +80,82 @@ module ade_mec_tree
   // Signals between the parts
   // ==========================================================================
 
-  logic                                         c0_valid;
-  op_t                                          c0_op;
-  c0_result_t                                   c0_res;
-  logic                                         c1_valid;
-  op_t                                          c1_op;
-  c0_result_t                                   c1_res;
-  logic                                         c4_valid;
-  op_t                                          c4_op;
-  logic                                         c4_write;
-  logic                                         c4_limit;
-  logic         [     CTR_W-1:0]                c4_counter;
-  logic                                         miss_valid;
-  miss_t                                        miss;
-  logic                                         pipe_busy;
-  logic                                         copy_valid;
-  logic         [  WB_IDX_W-1:0]                copy_slot;
-  logic         [ NODE_BITS-1:0]                copy_line;
-  logic         [     WALKS-1:0][NODE_BITS-1:0] walk_line;
+  logic                                          c0_valid;
+  op_t                                           c0_op;
+  c0_result_t                                    c0_res;
+  logic                                          c1_valid;
+  op_t                                           c1_op;
+  c0_result_t                                    c1_res;
+  logic                                          c4_valid;
+  op_t                                           c4_op;
+  logic                                          c4_write;
+  logic                                          c4_limit;
+  logic         [      CTR_W-1:0]                c4_counter;
+  logic                                          miss_valid;
+  miss_t                                         miss;
+  logic                                          pipe_busy;
+  logic                                          copy_valid;
+  logic         [   WB_IDX_W-1:0]                copy_slot;
+  logic         [  NODE_BITS-1:0]                copy_line;
+  logic         [      WALKS-1:0][NODE_BITS-1:0] walk_line;
 
-  logic                                         park_nowalk;
-  logic         [WALK_IDX_W-1:0]                park_walk;
-  logic         [     WALKS-1:0]                walk_req_valid;
-  op_t          [     WALKS-1:0]                walk_req_op;
-  logic         [     WALKS-1:0]                walk_grant;
-  logic         [     WALKS-1:0]                fetch_valid;
-  node_tag_t    [     WALKS-1:0]                fetch_tag;
-  logic         [     WALKS-1:0]                release_valid;
-  logic         [     WALKS-1:0][  ENTRY_W-1:0] release_entry;
-  logic         [     WALKS-1:0]                walk_done;
-  logic         [     WALKS-1:0]                walk_fail;
-  logic                                         walk_idle_any;
-  logic                                         walk_idle_all;
-  tree_status_e [     WALKS-1:0]                fail_status;
-  node_tag_t    [     WALKS-1:0]                fail_node;
-  logic         [     WALKS-1:0]                waiters;
-  logic                                         walk_pad_valid;
-  xts_job_t                                     walk_pad;
-  logic                                         walk_pad_taken;
+  logic                                          park_nowalk;
+  logic         [ WALK_IDX_W-1:0]                park_walk;
+  logic         [      WALKS-1:0]                walk_req_valid;
+  op_t          [      WALKS-1:0]                walk_req_op;
+  logic         [      WALKS-1:0]                walk_grant;
+  logic         [      WALKS-1:0]                fetch_valid;
+  node_tag_t    [      WALKS-1:0]                fetch_tag;
+  logic         [      WALKS-1:0]                release_valid;
+  logic         [      WALKS-1:0][  ENTRY_W-1:0] release_entry;
+  logic         [      WALKS-1:0]                walk_done;
+  logic         [      WALKS-1:0]                walk_fail;
+  logic                                          walk_idle_any;
+  logic                                          walk_idle_all;
+  tree_status_e [      WALKS-1:0]                fail_status;
+  node_tag_t    [      WALKS-1:0]                fail_node;
+  logic         [      WALKS-1:0]                waiters;
+  logic                                          walk_pad_valid;
+  xts_job_t                                      walk_pad;
+  logic                                          walk_pad_taken;
 
-  logic                                         park_req_valid;
-  op_t                                          park_req_op;
-  logic                                         park_grant;
-  logic                                         park_empty;
+  logic                                          park_req_valid;
+  op_t                                           park_req_op;
+  logic                                          park_grant;
+  logic                                          park_empty;
 
-  logic                                         tags_claim_valid;
-  wb_claim_t                                    tags_claim;
-  logic                                         init_claim_valid;
-  wb_claim_t                                    init_claim;
-  logic                                         claim_valid;
-  wb_claim_t                                    claim;
-  logic                                         init_claim_ready;
-  logic                                         wb_free;
-  logic         [  WB_IDX_W-1:0]                wb_free_slot;
-  logic                                         wb_req_valid;
-  op_t                                          wb_req_op;
-  logic                                         wb_grant;
-  logic         [     ROOTS-1:0][    CTR_W-1:0] roots;
-  logic                                         wb_pad_valid;
-  xts_job_t                                     wb_pad;
-  logic                                         wb_pad_taken;
-  logic                                         wb_err_valid;
-  err_event_t                                   wb_err;
-  logic         [  WB_DEPTH-1:0]                wb_busy;
-  node_tag_t    [  WB_DEPTH-1:0]                wb_tag;
-  logic                                         wb_all_free;
-  logic                                         wb_any_fill;
+  logic                                          tags_claim_valid;
+  wb_claim_t                                     tags_claim;
+  logic                                          init_claim_valid;
+  wb_claim_t                                     init_claim;
+  logic                                          claim_valid;
+  wb_claim_t                                     claim;
+  logic                                          init_claim_ready;
+  logic                                          wb_free;
+  logic         [   WB_IDX_W-1:0]                wb_free_slot;
+  logic                                          wb_req_valid;
+  op_t                                           wb_req_op;
+  logic                                          wb_grant;
+  logic         [      ROOTS-1:0][    CTR_W-1:0] roots;
+  logic                                          wb_pad_valid;
+  xts_job_t                                      wb_pad;
+  logic                                          wb_pad_taken;
+  logic                                          wb_err_valid;
+  err_event_t                                    wb_err;
+  logic         [   WB_DEPTH-1:0]                wb_busy;
+  node_tag_t    [   WB_DEPTH-1:0]                wb_tag;
+  logic                                          wb_all_free;
+  logic                                          wb_any_fill;
 
-  logic         [MAX_LEVELS-1:0][  MADDR_W-1:0] level_base;
-  logic         [   LEVEL_W-1:0]                top_level;
-  logic         [   LEVEL_W-1:0]                flush_level;
-  logic                                         flush_found;
-  logic         [   ENTRY_W-1:0]                flush_entry;
-  logic                                         flush_req_valid;
-  op_t                                          flush_req_op;
-  logic                                         flush_grant;
-  logic                                         flush_back;
+  logic         [LEVEL_SLOTS-1:0][  MADDR_W-1:0] level_base;
+  logic         [    LEVEL_W-1:0]                top_level;
+  logic         [    LEVEL_W-1:0]                flush_level;
+  logic                                          flush_found;
+  logic         [    ENTRY_W-1:0]                flush_entry;
+  logic                                          flush_req_valid;
+  op_t                                           flush_req_op;
+  logic                                          flush_grant;
+  logic                                          flush_back;
 
   // ==========================================================================
   // Operation arbiter
@@ -164,14 +164,14 @@ module ade_mec_tree
   // Round robin over every source, the request port included, so that parent
   // increments, walks and lookups all make progress. The port's ready does
   // not depend on its valid.
-  logic         [   SOURCES-1:0]                want;
-  logic         [   SOURCES-1:0]                want_ready;
-  op_t                                          lookup_op;
-  logic         [     SRC_W-1:0]                rr_q;
-  logic         [     SRC_W-1:0]                pick;
-  logic         [     SRC_W-1:0]                pick_ready;
-  logic                                         pick_any;
-  op_t                                          granted_op;
+  logic         [    SOURCES-1:0]                want;
+  logic         [    SOURCES-1:0]                want_ready;
+  op_t                                           lookup_op;
+  logic         [      SRC_W-1:0]                rr_q;
+  logic         [      SRC_W-1:0]                pick;
+  logic         [      SRC_W-1:0]                pick_ready;
+  logic                                          pick_any;
+  op_t                                           granted_op;
 
   always_comb begin
     lookup_op            = '0;

@@ -56,8 +56,8 @@ module ade_mec_tree_chk
     input logic      [     ENTRY_W-1:0]              victim,
 
     // Write-back slots whose parent increment is not yet written
-    input logic [WB_DEPTH-1:0]              wb_pending,
-    input logic [WB_DEPTH-1:0][ENTRY_W-1:0] wb_parent
+    input logic [WB_SLOTS-1:0]              wb_pending,
+    input logic [WB_SLOTS-1:0][ENTRY_W-1:0] wb_parent
 );
 
   localparam int N = META_ENTRIES;

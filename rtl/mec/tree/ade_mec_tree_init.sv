@@ -16,8 +16,8 @@ module ade_mec_tree_init
     input mec_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [MAX_LEVELS-1:0][MADDR_W-1:0] level_base,
-    output logic [   LEVEL_W-1:0]              top_level,
+    output logic [LEVEL_SLOTS-1:0][MADDR_W-1:0] level_base,
+    output logic [    LEVEL_W-1:0]              top_level,
 
     // Init engine
     input  logic      init_start,
@@ -95,8 +95,11 @@ module ade_mec_tree_init
     end
   end
 
-  assign level_base = base_q;
-  assign top_level  = top_q;
+  always_comb begin
+    level_base = '0;
+    for (int m = 0; m < MAX_LEVELS; m++) level_base[m] = base_q[m];
+  end
+  assign top_level = top_q;
 
   // ==========================================================================
   // Init engine

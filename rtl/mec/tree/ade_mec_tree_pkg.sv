@@ -15,6 +15,8 @@ package ade_mec_tree_pkg;
   localparam int WALK_IDX_W = (WALKS > 1) ? $clog2(WALKS) : 1;
   localparam int WB_IDX_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
   localparam int K_W = 3;
+  localparam int LEVEL_SLOTS = 1 << LEVEL_W;
+  localparam int WB_SLOTS = 1 << WB_IDX_W;
   localparam int PIN_W = 4;
   localparam int KIDS_W = 4;
 

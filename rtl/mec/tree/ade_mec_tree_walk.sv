@@ -11,8 +11,8 @@ module ade_mec_tree_walk
     input logic clear,
     input logic locked,
 
-    input logic [MAX_LEVELS-1:0][MADDR_W-1:0] level_base,
-    input logic [   LEVEL_W-1:0]              top_level,
+    input logic [LEVEL_SLOTS-1:0][MADDR_W-1:0] level_base,
+    input logic [    LEVEL_W-1:0]              top_level,
 
     // Misses from C1, and where they park
     input  logic                   miss_valid,

@@ -12,7 +12,7 @@ module ade_mec_tree_wb
     input logic init_clear,
     input logic locked,
 
-    input logic [MAX_LEVELS-1:0][MADDR_W-1:0] level_base,
+    input logic [LEVEL_SLOTS-1:0][MADDR_W-1:0] level_base,
 
     // Slot claims and copies
     input  logic                      claim_valid,
@@ -77,26 +77,28 @@ module ade_mec_tree_wb
   } slot_state_e;
 
   localparam int N = WB_DEPTH;
-  localparam int MAC_LSB = 64;
+  // The slot arrays are padded to a power of two, so that every slot number
+  // selects a defined entry. The spare entries keep their reset values.
+  localparam int P = WB_SLOTS;
 
-  slot_state_e [       N-1:0]                 state_q;
-  wb_kind_e    [       N-1:0]                 kind_q;
-  node_tag_t   [       N-1:0]                 node_q;
-  logic        [       N-1:0][   ENTRY_W-1:0] parent_q;
-  logic        [       N-1:0]                 top_q;
-  logic        [       N-1:0][   MADDR_W-1:0] addr_q;
-  logic        [       N-1:0][ NODE_BITS-1:0] data_q;
-  logic        [       N-1:0]                 data_ok_q;
-  logic        [       N-1:0][     CTR_W-1:0] ctr_q;
-  logic        [       N-1:0]                 ctr_ok_q;
-  logic        [       N-1:0]                 par_pend_q;
-  logic        [       N-1:0]                 pad_done_q;
-  logic        [       N-1:0][           2:0] blocks_q;
-  logic        [       N-1:0]                 tag_ok_q;
-  logic        [       N-1:0][NODE_MAC_W-1:0] mac_q;
-  logic        [       N-1:0]                 beats_done_q;
-  logic        [       N-1:0]                 err_pend_q;
-  err_code_e   [       N-1:0]                 err_code_q;
+  slot_state_e [       P-1:0]                 state_q;
+  wb_kind_e    [       P-1:0]                 kind_q;
+  node_tag_t   [       P-1:0]                 node_q;
+  logic        [       P-1:0][   ENTRY_W-1:0] parent_q;
+  logic        [       P-1:0]                 top_q;
+  logic        [       P-1:0][   MADDR_W-1:0] addr_q;
+  logic        [       P-1:0][ NODE_BITS-1:0] data_q;
+  logic        [       P-1:0]                 data_ok_q;
+  logic        [       P-1:0][     CTR_W-1:0] ctr_q;
+  logic        [       P-1:0]                 ctr_ok_q;
+  logic        [       P-1:0]                 par_pend_q;
+  logic        [       P-1:0]                 pad_done_q;
+  logic        [       P-1:0][           2:0] blocks_q;
+  logic        [       P-1:0]                 tag_ok_q;
+  logic        [       P-1:0][NODE_MAC_W-1:0] mac_q;
+  logic        [       P-1:0]                 beats_done_q;
+  logic        [       P-1:0]                 err_pend_q;
+  err_code_e   [       P-1:0]                 err_code_q;
   logic        [   ROOTS-1:0][     CTR_W-1:0] roots_q;
 
   // ==========================================================================
@@ -205,6 +207,11 @@ module ade_mec_tree_wb
   assign block_num  = blocks_q[block_src];
   assign block_load = (!block_valid_q || block_ready) && (stream_q || (|want_block));
 
+  // The MAC unit zeroes bytes 56 to 63 of a node's last block itself
+  logic [LINE_BEATS*DATA_W-1:0] block_image;
+
+  assign block_image = {{(LINE_BEATS * DATA_W - NODE_BITS) {1'b0}}, data_q[block_src]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_q      <= 1'b0;
@@ -223,12 +230,7 @@ module ade_mec_tree_wb
         block_valid_q <= 1'b1;
         block_q.ctx   <= {1'b1, TAG_W'(block_src)};
         block_q.beat  <= BEAT_W'(block_num);
-        block_q.block <= '0;
-        if (block_num == 3'd3) begin
-          block_q.block[MAC_LSB-1:0] <= data_q[block_src][NODE_BITS-1-:MAC_LSB];
-        end else begin
-          block_q.block <= data_q[block_src][DATA_W*block_num[1:0]+:DATA_W];
-        end
+        block_q.block <= block_image[DATA_W*block_num[1:0]+:DATA_W];
       end else if (block_ready) begin
         block_valid_q <= 1'b0;
       end
@@ -316,13 +318,11 @@ module ade_mec_tree_wb
   assign beat_last   = (beat_q == BEAT_W'(LINE_BEATS - 1));
   assign wbeat_valid = beat_head_valid;
 
-  always_comb begin
-    if (beat_last) begin
-      wbeat = {8'h00, mac_q[beat_head], data_q[beat_head][NODE_BITS-1-:MAC_LSB]};
-    end else begin
-      wbeat = data_q[beat_head][DATA_W*beat_q+:DATA_W];
-    end
-  end
+  // Beat 3 carries bytes 48 to 55, the MAC and a zero byte 63
+  logic [LINE_BEATS*DATA_W-1:0] beat_image;
+
+  assign beat_image = {8'h00, mac_q[beat_head], data_q[beat_head]};
+  assign wbeat = beat_image[DATA_W*beat_q+:DATA_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,10 +479,11 @@ module ade_mec_tree_wb
 
   // Evicted children still counted by their parent, read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [N-1:0] pending;
+  logic [P-1:0] pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
+    pending = '0;
     for (int s = 0; s < N; s++) begin
       pending[s] = (kind_q[s] == WB_EVICT) && !top_q[s] &&
           (((state_q[s] == S_FILL) && !ctr_ok_q[s]) || (state_q[s] == S_STUCK));
