@@ -257,6 +257,7 @@ struct Knobs {
   int mac_latency_min = 6;
   int mac_latency_max = 24;
   int issue_rate = 70;
+  bool same_line = false;
 };
 
 class Bench {
@@ -496,6 +497,12 @@ class Bench {
   uint64_t init_start_cycle_ = 0, init_first_cycle_ = 0;
   uint64_t zeroize_cycles_ = 0;
   uint64_t latency_min_ = ~0ull, latency_sum_ = 0;
+  uint64_t cov_hold_ = 0, cov_wait_ = 0, cov_fwd_last_ = 0, cov_fwd_c4_ = 0, cov_evict_dirty_ = 0;
+
+  // A test that never reached the event it aims at fails
+  void need(uint64_t count, const char* what) {
+    if (!count) fail(std::string("the test never reached ") + what);
+  }
 
   void fail(const std::string& text) {
     failures_++;
@@ -593,7 +600,7 @@ class Bench {
         uint64_t line = pick_line_() & ((1ull << layout_.lines_log) - 1);
         bool incr = chance(incr_percent_);
         auto busy = line_busy_.find(line);
-        bool clash = busy != line_busy_.end() && (incr || busy->second.second);
+        bool clash = !knobs_.same_line && busy != line_busy_.end() && (incr || busy->second.second);
         if (!clash) {
           pending_.tag = free[rng_() % free.size()];
           pending_.line = line;
@@ -674,6 +681,11 @@ class Bench {
     }
     if (top_->result_valid && !zeroize_) take_result();
     if (top_->tree_ctl_hit) hits_++;
+    cov_hold_ += top_->cov_hold;
+    cov_wait_ += top_->cov_wait;
+    cov_fwd_last_ += top_->cov_fwd_last;
+    cov_fwd_c4_ += top_->cov_fwd_c4;
+    cov_evict_dirty_ += top_->cov_evict_dirty;
     if (top_->tree_ctl_walk) walks_++;
     if (top_->tree_ctl_writeback) writebacks_++;
     if (top_->err_valid) take_error(locked);
@@ -1112,6 +1124,86 @@ static bool test_forwarding(Bench& bench) {
   return bench.failures_ == 0;
 }
 
+// Increments of one line with gaps of zero, one and two cycles between them.
+// Results leave in pipeline order, so each increment must return one more
+// than the last result of its line.
+static bool test_forwarding_gap(Bench& bench) {
+  bench.knobs_.same_line = true;
+  bench.configure(12, false);
+  if (!bench.init()) return false;
+  for (int rate : {100, 50, 34}) {
+    bench.knobs_.issue_rate = rate;
+    auto one = [&] { return uint64_t(8 * 9 + 3); };
+    if (!bench.traffic(600, one, 100)) return false;
+    uint64_t next = 0;
+    auto two = [&] { return uint64_t(8 * 9 + (next++ % 2) * 5); };
+    if (!bench.traffic(600, two, 80)) return false;
+  }
+  auto read = [&] { return uint64_t(8 * 9 + 3); };
+  if (!bench.traffic(20, read, 0)) return false;
+  bench.need(bench.cov_fwd_last_, "forwarding from the write of the previous cycle");
+  bench.need(bench.cov_fwd_c4_, "forwarding from the write stage");
+  if (!bench.flush()) return false;
+  bench.check_image();
+  return bench.failures_ == 0;
+}
+
+// A line written, its node evicted by the walks of other lines, and the same
+// line written again at once, so the fetch meets the write-back in flight
+static bool test_fetch_after_writeback(Bench& bench) {
+  bench.knobs_.issue_rate = 100;
+  bench.configure(12, true);
+  if (!bench.init()) return false;
+  uint64_t step = 0;
+  uint64_t spread = kMetaEntries + 4;
+  auto pattern = [&] {
+    uint64_t at = step++ % (spread + 2);
+    if (at < 2) return uint64_t(8 * 100 + at);
+    return uint64_t(8 * ((at * 37) % 512));
+  };
+  if (!bench.traffic(12000, pattern, 100)) return false;
+  if (!bench.flush()) return false;
+  bench.check_image();
+  printf("  fetch after write-back: %llu write-backs, %llu fetches, %llu cycles held\n",
+         (unsigned long long)bench.writebacks_, (unsigned long long)bench.fetch_count_,
+         (unsigned long long)bench.cov_hold_);
+  bench.need(bench.cov_hold_, "a fetch held by the write-back of its node");
+  return bench.failures_ == 0;
+}
+
+// Cache thrash with every level-0 node dirty and lookups every cycle
+static bool test_parent_kept(Bench& bench) {
+  bench.knobs_.issue_rate = 100;
+  bench.configure(deep_log(), false);
+  if (!bench.init()) return false;
+  auto random = [&] { return bench.rng_(); };
+  for (int round = 0; round < 2; round++) {
+    if (!bench.traffic(8000, random, 100)) return false;
+    if (!bench.flush()) return false;
+    bench.check_image();
+  }
+  bench.need(bench.cov_evict_dirty_, "a dirty eviction");
+  return bench.failures_ == 0;
+}
+
+// A write stream on one node while walks evict around it
+static bool test_evict_pinned(Bench& bench) {
+  bench.knobs_.issue_rate = 100;
+  bench.knobs_.same_line = true;
+  bench.configure(12, false);
+  if (!bench.init()) return false;
+  uint64_t step = 0;
+  auto pattern = [&] {
+    uint64_t at = step++;
+    if (at % 4 != 3) return uint64_t(8 * 200 + at % 8);
+    return uint64_t(bench.rng_());
+  };
+  if (!bench.traffic(12000, pattern, 90)) return false;
+  if (!bench.flush()) return false;
+  bench.check_image();
+  return bench.failures_ == 0;
+}
+
 // Lines 0, 8, 16, ... right after INIT, so that every walk shares ancestors
 static bool test_walks_shared(Bench& bench) {
   bench.configure(deep_log(), true);
@@ -1125,6 +1217,7 @@ static bool test_walks_shared(Bench& bench) {
     bench.check_image();
     bench.configure(deep_log(), round == 0);
   }
+  bench.need(bench.cov_wait_, "a walk waiting on the fetch of another");
   return bench.failures_ == 0;
 }
 
@@ -1325,7 +1418,11 @@ int main(int argc, char** argv) {
       {"tree_init_image", test_init_image},
       {"tree_hits", test_hits},
       {"tree_forwarding", test_forwarding},
-      {"tree_walks_shared", test_walks_shared},
+      {"tree_shared_parent_fetch", test_walks_shared},
+      {"tree_forwarding_gap", test_forwarding_gap},
+      {"tree_fetch_after_writeback", test_fetch_after_writeback},
+      {"tree_parent_kept", test_parent_kept},
+      {"tree_evict_pinned", test_evict_pinned},
       {"tree_thrash", test_thrash},
       {"tree_sequential_writes", test_sequential_writes},
       {"tree_backpressure", test_backpressure},

@@ -83,7 +83,14 @@ module tb_mec_tree
     input  logic               rbeat_error,
     input  logic               bresp_valid,
     input  logic [ SLOT_W-1:0] bresp_slot,
-    input  logic               bresp_error
+    input  logic               bresp_error,
+
+    // Events the tests aim at
+    output logic cov_hold,
+    output logic cov_wait,
+    output logic cov_fwd_last,
+    output logic cov_fwd_c4,
+    output logic cov_evict_dirty
 );
 
   mec_state_e   state;
@@ -167,26 +174,41 @@ module tb_mec_tree
       .mem_tree_bresp         (bresp)
   );
 
+  // A walk held by a write-back of its node, a walk waiting on another
+  // walk's fetch, forwarding into C2 and C3, and a dirty eviction
+  always_comb begin
+    cov_hold = 1'b0;
+    cov_wait = 1'b0;
+    for (int w = 0; w < WALKS; w++) begin
+      if ((4'(u_tree.u_walk.state_q[w]) == 4'd4) && !u_tree.u_walk.wb_clear[w]) cov_hold = 1'b1;
+      if (4'(u_tree.u_walk.state_q[w]) == 4'd3) cov_wait = 1'b1;
+    end
+  end
+
+  assign cov_fwd_last    = u_tree.u_pipe.p2_q.valid && u_tree.u_pipe.p2_q.from_last;
+  assign cov_fwd_c4      = u_tree.u_pipe.p3_q.valid && u_tree.u_pipe.p3_q.from_c4;
+  assign cov_evict_dirty = u_tree.u_tags.alloc_dirty;
+
   // Struct unpacking
-  assign err_code       = err.code;
-  assign err_node       = err.node;
-  assign err_level      = err.level;
-  assign err_index      = err.index;
-  assign result_tag     = result.tag;
-  assign result_status  = result.status;
-  assign result_counter = result.counter;
-  assign result_level   = result.level;
-  assign job_kind       = job.kind;
-  assign job_lane       = job.lane;
-  assign job_ctx        = job.ctx;
-  assign job_beat       = job.beat;
-  assign job_block      = job.block;
-  assign block_ctx      = block.ctx;
-  assign block_beat     = block.beat;
-  assign block_data     = block.block;
-  assign rcmd_slot      = rcmd.slot;
-  assign rcmd_addr      = rcmd.addr;
-  assign wcmd_slot      = wcmd.slot;
-  assign wcmd_addr      = wcmd.addr;
+  assign err_code        = err.code;
+  assign err_node        = err.node;
+  assign err_level       = err.level;
+  assign err_index       = err.index;
+  assign result_tag      = result.tag;
+  assign result_status   = result.status;
+  assign result_counter  = result.counter;
+  assign result_level    = result.level;
+  assign job_kind        = job.kind;
+  assign job_lane        = job.lane;
+  assign job_ctx         = job.ctx;
+  assign job_beat        = job.beat;
+  assign job_block       = job.block;
+  assign block_ctx       = block.ctx;
+  assign block_beat      = block.beat;
+  assign block_data      = block.block;
+  assign rcmd_slot       = rcmd.slot;
+  assign rcmd_addr       = rcmd.addr;
+  assign wcmd_slot       = wcmd.slot;
+  assign wcmd_addr       = wcmd.addr;
 
 endmodule
