@@ -309,7 +309,7 @@ module ade_mec_tree
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
-      .locked       (locked),
+      .locked       (locked || ctl_zeroize),
       .level_base   (level_base),
       .top_level    (top_level),
       .miss_valid   (miss_valid),

@@ -102,7 +102,8 @@ module ade_mec_tree_chk
   ));
 
   a_no_memory_in_locked :
-  assert property (disable iff (!rst_n) locked |-> !tree_mem_rcmd_valid && !tree_mem_wcmd_valid);
+  assert property (disable iff (!rst_n)
+    locked || ctl_zeroize |-> !tree_mem_rcmd_valid && !tree_mem_wcmd_valid);
 
   // ==========================================================================
   // One result per lookup

@@ -277,7 +277,7 @@ module ade_mec_tree_wb
     end
   end
 
-  assign wcmd_valid = wcmd_busy_q && !locked;
+  assign wcmd_valid = wcmd_busy_q && !locked && !zeroize;
   assign wcmd_fire  = wcmd_valid && wcmd_ready;
   assign writeback  = wcmd_fire && (kind_q[wcmd_slot_q] != WB_INIT);
 
