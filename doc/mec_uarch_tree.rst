@@ -7,68 +7,73 @@ Design
 The tree unit ``ade_mec_tree`` holds the metadata cache, runs the walks that
 fetch and check missing nodes, writes evicted and flushed nodes back, and
 holds the root counters. Every operation on the cache passes one operation
-pipeline, so the tag flops and the node RAM see one change of each kind per
-cycle, and the ordering rules of the cache reduce to the order of operations
-in that pipeline. The unit is split into the submodules listed in the
-following table.
+pipeline, so the tag flops and the node RAM see at most one change of each
+kind per cycle, and the ordering rules of the cache reduce to the order of
+operations in that pipeline. The submodules are listed in the following
+table.
 
 =========================  ==============================================================
 Module                     Contents
 =========================  ==============================================================
-ade_mec_tree               operation arbiter, pad job and error outputs, event pulses
-ade_mec_tree_pipe          operation pipeline, node RAM, forwarding, counter increment
-ade_mec_tree_tags          per-entry tags and flags, tag compare, victim search
-ade_mec_tree_walk          walk table, in-fetch tags, node fetch and check
-ade_mec_tree_park          lookups waiting for a walk, replays and failure results
-ade_mec_tree_wb            write-back slots, signing, node writes, root counters
+ade_mec_tree               operation arbiter, pad job register, error gating, zeroize
+                           acknowledge
+ade_mec_tree_pipe          operation pipeline, node RAM, forwarding, counter increment,
+                           results
+ade_mec_tree_tags          per-entry tags and flags, tag compare, allocation and
+                           eviction, victim and flush search
+ade_mec_tree_walk          walk table, in-fetch tags, node reads, pads, node check
+ade_mec_tree_park          lookups waiting on a walk, replays and failure results
+ade_mec_tree_wb            write-back slots, root counters, signing, node writes
 ade_mec_tree_init          level bases, init engine, flush engine
-ade_mec_tree_pkg           operation and slot types
+ade_mec_tree_pkg           operation, claim and miss types
 =========================  ==============================================================
 
 Metadata cache
 --------------
 
-The cache has META_ENTRIES entries. The tag of an entry is its level and
-node index. Valid, reserved (taken by a fetch in flight), dirty, the pin
-count, the child count, the parent entry and a top flag (parent is a root
-counter) sit in flops. The eight counters of each node sit in one RAM of
-META_ENTRIES words of 448 bits behind ``ade_ram_1r1w``. The node MAC is not
-stored, because a cached node is only written back after it has been signed
-anew.
+The cache has META_ENTRIES entries. The tag of an entry is its level and node
+index. Valid, reserved (taken by a fetch in flight), dirty, the pin count, the
+child count, the parent entry and a top flag (the parent counter is a root
+counter) sit in flops. The eight counters of each node sit in one RAM word of
+448 bits behind ``ade_ram_1r1w``. The node MAC is not stored, because a node is
+signed anew whenever it is written back.
 
 The parent entry is recorded when a node is inserted. A cached node keeps its
-parent cached (the parent has a child count above zero), so the record holds
-as long as the child is cached, and no tag compare is needed to find the
-parent at eviction.
+parent cached, because the parent's child count stays above zero, so the
+record holds as long as the child is cached and an eviction needs no tag
+compare to find the parent.
 
 Operation pipeline
 ------------------
 
 The pipeline takes one operation per cycle from a round-robin arbiter over
-the walks, the write-back slots, the flush engine, the parked lookups and the
-request port, so no source can hold the others off. ``req_tree_lookup_ready``
-is the arbiter's grant to the request port, which depends on registered state
-only. The stages are listed in the following table.
+the walks, the parked lookups, the write-back slots, the flush engine and the
+request port, so parent increments, walks and lookups all make progress.
+``req_tree_lookup_ready`` is the arbiter's answer for the request port as if
+it were requesting, so it depends on registered state only. The stages are
+listed in the following table.
 
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
 C0     tag compare over every valid entry and every in-fetch tag; pin on a
-       hit or a named entry; allocation, eviction and flush checks
-C1     RAM read; miss hand-over to the walks; compare results to the walks
-C2     RAM data, forwarded from the two writes ahead of it
-C3     forwarding from the write one ahead; counter select, increment and
-       limit check; copy to a write-back slot
-C4     RAM write and dirty bit, unpin, child counts, insert; results
+       hit or a named entry; allocation, eviction and flush checks; slot
+       claim
+C1     RAM read; misses handed to the walks; compare results to the walks;
+       forwarding selects for C2
+C2     RAM data, or the words of the write in C4 or of the write of the
+       previous cycle when they name the entry, the newer first
+C3     the words of the write now in C4 when it names the entry; counter
+       select, increment and limit check; copy into a write-back slot
+C4     RAM write, dirty bit, unpin, child counts, insert; results
 =====  =====================================================================
 
 The RAM is written as whole 448-bit words, so an update reads the node,
-replaces one counter and writes the node. An operation in C2 takes the word
-of the write in C4 or of the write of the previous cycle when it names the
-same entry, the newer first, and in C3 it takes the word of the write now in
-C4. The selects are compared one stage early and registered. A sequential
-write stream therefore updates one node once per cycle without a lost
-increment.
+replaces one counter and writes the node back, and forwarding works on whole
+words. Every operation that carries words (a lookup hit, a parent increment,
+a parent counter read, a copy and an insert) is a forwarding source, whether
+or not it writes, because its words are the entry's newest. A lookup hit
+returns its result 5 cycles after its handshake.
 
 The operations are listed in the following table.
 
@@ -77,8 +82,7 @@ Operation  Source               Effect
 =========  ===================  =============================================
 LOOKUP     request port, park   level-0 compare; on a hit read and, with
                                 incr, increment the line counter; result
-FAIL       park                 failure result and error of a lookup whose
-                                walk failed
+FAIL       park                 failure result of a lookup whose walk failed
 WALK       walk                 compare of an ancestor on the way up
 FIND       walk                 compare of the next node on the way down; a
                                 miss sets the walk's in-fetch tag
@@ -91,133 +95,211 @@ PARENT     write-back slot      increment the parent counter of a written
 FLUSH      flush engine         copy a dirty entry into a slot, mark it clean
 =========  ===================  =============================================
 
+A line counter at CTR_MAX is not incremented. The lookup returns
+TREE_COUNTER and leaves the node unchanged.
+
 Pins and child counts
 ---------------------
 
-A pin counts a reason for an entry to stay. LOOKUP and PARENT pin their entry
-in C0 and unpin it in C4, where the RAM write and the dirty bit land, so an
-entry with an update in flight is never a victim. A walk holds one pin on the
-deepest node it has reached: taken by the compare hit or by the insert, moved
-down by the next insert, and released by an UNPIN when the walk ends. Pins
-change in C0 (up) and C4 (down) only.
+A pin counts a reason for an entry to stay. LOOKUP (read or increment) and
+PARENT pin their entry in C0 and unpin it in C4, where the RAM write and the
+dirty bit land, so an entry with an update in flight is never a victim. A
+walk holds one pin on the deepest node it has reached: taken by a compare
+hit or set by the insert, moved down by the next insert, and released by an
+UNPIN when the walk ends. Pins rise in C0 and fall in C4 only.
 
 The child count of an entry counts its cached children and its children in a
 write-back slot whose parent increment has not yet been written. An insert
 raises it in C4, a clean eviction lowers it in C0, and the PARENT operation
-of an eviction lowers it in C4 together with the incremented counter. An
-entry is a victim only when it is valid, unpinned and childless, and, when
-it is dirty, a write-back slot is free. The victim is the first such entry at
-or after a round-robin pointer; a free entry is taken first. The candidate is
+of an eviction lowers it in C4 with the incremented counter. An entry is a
+victim only when it is valid, unpinned and childless and, when dirty, a
+write-back slot is free. A free entry is taken first; otherwise the victim
+is the first such entry at or after a round-robin pointer. The candidate is
 searched every cycle into a register and checked again in C0, where no other
-compare takes place in that cycle.
+operation runs in that cycle.
 
 Walks
 -----
 
 A LOOKUP that misses, or finds its level-0 node in fetch, joins the walk whose
 target is that node, or takes an idle walk, or is parked until a walk is
-idle. A walk in failure takes no new lookups. The walk states are listed in
-the following table.
+idle. A failed or ending walk takes no new lookups. The walk states are
+listed in the following table.
 
 =======  ====================================================================
 State    Work
 =======  ====================================================================
 UP       WALK compare of the ancestor at level m, from level 1 upward; a hit
-         pins the ancestor; a miss of the top node uses the root counter
+         pins the ancestor; a miss of the top node takes the root counter
 DOWN     FIND compare of the next node; a hit (fetched meanwhile by another
-         walk) moves the pin down, a miss sets the in-fetch tag
-WAIT     the node is in fetch by another walk; compare again when its in-fetch
-         tag clears
-ALLOC    take an entry for the fetch (reserved until the insert)
+         walk) moves the pin down; a miss sets the in-fetch tag
+WAIT     the node is in fetch by another walk; compare again when its
+         in-fetch tag clears
 HOLD     wait while the node is in the write-back table
+ALLOC    take an entry for the fetch, reserved until the insert
 FETCH    node read, READ of the parent counter, pad job on the read lane,
          four beats into the walk's staging buffer, tag compare
 INSERT   INSERT operation; the in-fetch tag clears as the entry becomes valid
-DONE     the parked lookups replay through the pipeline; then UNPIN
-FAIL     failure results to the parked lookups; then UNPIN and free entry
+DONE     the parked lookups replay through the pipeline and hit the pinned
+         level-0 node
+FAIL     the parked lookups get TREE_NODE_MAC or TREE_MEM_READ with the level
+RELEASE  UNPIN of the walk's pin, then idle
 =======  ====================================================================
 
 A compare takes two cycles from request to result, so a walk looks up one
-level every two cycles. Because the in-fetch tags are part of every compare
-and a FIND miss sets the tag in the cycle of the compare, two walks never
-fetch the same node, and a node is never cached twice.
+level every two cycles. Because the in-fetch tags take part in every compare
+and a FIND miss sets the tag at the end of the cycle of its compare, two
+walks never fetch the same node, and a node is never cached twice. A walk
+that waits (WAIT, HOLD) holds no entry.
 
 The fetch waits for every beat and the tag, even after an error beat, so the
-MAC context of its slot is complete before the slot is used again. The read
-uses memory ID slot w for walk w. The node bytes 0 to 55 are kept, and bytes
-56 to 62 are compared with bits 55:0 of ``mac_tree_rd_tag``.
+MAC context of its slot is complete before the slot is used again. Walk w
+reads with memory ID slot w and MAC context {1, w}. Node bytes 0 to 55 are
+kept, and bytes 56 to 62 are compared with bits 55:0 of ``mac_tree_rd_tag``.
+A failed fetch frees its entry and leaves the node uncached.
 
 Write-back
 ----------
 
-The write-back table has WB_DEPTH slots of a node tag, its address, 448 bits of
-counters and the tag. A slot is claimed in C0 by an eviction of a dirty entry
-or by a FLUSH, and by the init engine. The slot states are listed in the
+The write-back table has WB_DEPTH slots of a node tag, its address, 448 bits
+of counters and the MAC. A slot is claimed in C0 by the eviction of a dirty
+entry or by a FLUSH, or by the init engine. The slot states are listed in the
 following table.
 
 =======  ====================================================================
 State    Work
 =======  ====================================================================
-FILL     wait for the copy from C3 and the new parent counter (PARENT
+FILL     wait for the copy from C3 and the new parent counter (a PARENT
          operation, or the root counter incremented in place)
 SIGN     pad job on the write lane, four blocks on ``tree_mac_wr_block``,
          wait for ``mac_tree_wr_tag``
 SEND     write command; the beats follow in command order
-WAIT     wait for the B; the node's address stays in the table until then
+WAIT     wait for the B; the node's tag stays in the table until then
+STUCK    the parent counter was at CTR_MAX
 =======  ====================================================================
 
 A parent counter at CTR_MAX is not incremented. The slot raises PARENT and
-stays until a zeroize. A B with an error raises MEM_WRITE. The memory ID of a
-node write is slot s.
+stays until a zeroize. A B with an error raises MEM_WRITE. Slot s writes with
+memory ID slot s and signs with MAC context {1, s}. The tree unit raises only
+these two errors on ``tree_ctl_err``. A fetch failure reaches the request unit
+as the status and level of each failed lookup's result, and the request unit
+raises it per request.
 
 Init and flush
 --------------
 
-The level bases are computed from the configuration in two registered steps.
-Level m starts at META_BASE + 8N plus 64 times the nodes of the levels below,
-which is a constant bit pattern shifted by LINES_LOG, so no divide or
-multiply is needed. The init engine clears the cache and the root counters,
-then claims one slot per node, level 0 first, with zero counters and parent
+The level bases are computed from the configuration in registers. Level m
+starts at META_BASE + 8N plus 2^(LINES_LOG + 6 - 3m) times 1 + 8 + ... +
+8^(m-1), a pattern of ones every third bit, so a shift and an add give it.
+The init engine clears the cache, the walks and the root counters, then
+claims one slot per node, level 0 first, with zero counters and parent
 counter zero. ``tree_ctl_init_done`` pulses when the last slot is free.
 
-The flush engine waits for ``req_tree_idle``, for every walk to be idle and
-every slot to be free. For each level from 0 upward it issues FLUSH for every
-dirty entry of that level, then waits until every slot has its parent
-counter, so the parents are dirty before their level is flushed.
-``tree_ctl_flush_done`` pulses when every slot is free after the top level.
+Because a slot is both the memory ID and the MAC context of its node write,
+at most WB_DEPTH init writes are in flight, and each holds its slot from the
+claim through its pad, its tag and its B. The init rate is therefore about
+(pad latency + MAC latency + write response latency + 10) / WB_DEPTH cycles
+per node, about 14 cycles at the default build and 21 at the minimum build
+with the testbench's memory of 20 to 90 cycles.
+
+The flush engine waits for ``req_tree_idle``, idle walks, an empty park, an
+empty pipeline and free slots. For each level from 0 upward it issues FLUSH
+for every dirty entry of that level, one at a time, then waits until no slot
+is still waiting for its parent counter, so the parents are dirty before
+their level is searched. ``tree_ctl_flush_done`` pulses when every slot is
+free after the top level.
 
 LOCKED and zeroize
 ------------------
 
-In LOCKED the unit issues no node read or node write command and raises no
-error. Beats owed by an accepted write command are still sent. While
-``ctl_zeroize`` is high the walks, the parked lookups, the slots (but for
-owed beats), the pipeline, the cache flags and the root counters are held
-clear, and ``tree_ctl_zeroized`` follows one cycle later. The node RAM is
-not cleared, because no entry is valid.
+In LOCKED and during a zeroize the unit issues no node read or node write
+command, and raises no error. Beats owed by an accepted write command are
+still sent. While ``ctl_zeroize`` is high the walks, the parked lookups, the
+pipeline, the cache flags, the root counters and the slots are held clear,
+except that a slot whose beats are owed keeps them until they have left.
+``tree_ctl_zeroized`` rises in the second cycle of the zeroize. The node RAM
+is not cleared, because no entry is then valid.
+
+Events
+------
+
+``tree_ctl_walk`` pulses when a miss takes an idle walk, ``tree_ctl_hit`` when
+a lookup from the request port hits (replays are not counted), and
+``tree_ctl_writeback`` when the write command of an eviction or a flush is
+taken (init writes are not counted).
 
 Checker
 -------
 
-The checker ``ade_mec_tree_chk`` holds the assertions listed in the following
-table.
+The checker ``ade_mec_tree_chk`` is bound into ``ade_mec_tree`` and reads the
+cache flags and the slots by their hierarchical names. Its assertions are
+listed in the following table.
 
-==========================  =================================================
-Assertion                   Rule
-==========================  =================================================
-handshakes                  valid held until ready and payload stable on the
-                            pad job, MAC block, node read, node write and
-                            beat outputs, outside LOCKED and zeroize
-unique tags                 no two valid entries and no in-fetch tag share a
-                            tag
-inclusive                   the parent entry of every valid entry below the
-                            top is valid and holds the parent's tag
-child counts                every child count equals its valid children plus
-                            its slots waiting for the parent increment
-eviction                    a victim is valid, unpinned and childless
-no fetch in write-back      a node read never names a node in the
-                            write-back table
-one result per lookup       no lookup on a tag with a result due, and no
-                            result for a tag without one
-pin and child bounds        no pin or child count wraps
-==========================  =================================================
+===========================  =================================================
+Assertion                    Rule
+===========================  =================================================
+a_job_hold, a_block_hold,    valid held until ready and payload stable on the
+a_rcmd_hold, a_wcmd_hold,    pad job, MAC block, node read, node write and
+a_wbeat_hold                 beat outputs (commands outside LOCKED and
+                             zeroize)
+a_no_memory_in_locked        no node command valid in LOCKED or zeroize
+a_lookup_once,               no lookup on a tag with a result due, and no
+a_result_once                result for a tag without one
+a_unique_tags                no two valid entries share a tag
+a_unique_fetch               no valid entry and no two walks share an
+                             in-fetch tag
+a_inclusive                  the parent entry of every valid entry below the
+                             top is valid and holds the parent's tag
+a_child_counts               every child count equals its valid children
+                             plus its slots waiting for the parent increment
+a_pin_child_bounds           no pin count reaches 15 and no child count
+                             exceeds 8
+a_unique_writebacks          no two busy slots hold one node
+a_evict_free                 a victim is valid, unpinned and childless
+a_no_fetch_in_writeback      a node read never names a node in the
+                             write-back table
+===========================  =================================================
+
+Testbench
+---------
+
+The unit testbench (``dv/mec/unit/tree``) drives ``ade_mec_tree`` alone in
+Verilator. It plays the request unit, the XTS and MAC units (node tags by
+OpenSSL GCM from the J0 of each pad job and the blocks the unit sent or the
+memory returned), the memory port (a node image with random latency,
+completion order, beat interleaving, backpressure and error injection) and
+the control unit. Its own model of the tree holds every line counter and
+every parent counter. Each result, each pad job's counter and every node
+written is checked against the model, and after each flush every node of the
+image is checked against the model's counters and its MAC. A fetch is
+expected to fail exactly when the memory returned an error beat or the node
+in memory differs from the last node written in bytes 0 to 62. The tests are
+listed in the following table.
+
+===========================  =================================================
+Test                         Case
+===========================  =================================================
+tree_init_image              INIT at 2, 4 and 8 roots, every node once
+tree_hits                    sequential lookups that fit the cache
+tree_forwarding              back-to-back increments of the lines of a node
+tree_shared_parent_fetch     lines 0, 8, 16, ... right after INIT, writes,
+                             flush and image check
+tree_forwarding_gap          increments of one line with gaps of zero, one
+                             and two cycles, then a read and a flush
+tree_fetch_after_writeback   a node evicted dirty and needed again at once
+tree_parent_kept             thrash with every level-0 node dirty
+tree_evict_pinned            a write stream on one node while walks evict
+tree_thrash                  random lines over a region far larger than the
+                             cache
+tree_sequential_writes       a sequential write stream with a walk on every
+                             eighth line
+tree_backpressure            tight handshakes and memory latency up to 300
+tree_node_mac                flipped bytes in nodes of every level, byte 63
+                             included
+tree_mem_read                error beats on node reads at every level
+tree_counter_limit           a line counter one below CTR_MAX
+tree_parent_limit            a parent counter at CTR_MAX, PARENT, zeroize
+tree_mem_write               a node write answered with an error, zeroize
+tree_zeroize                 zeroize in the middle of traffic, then a new
+                             region
+===========================  =================================================
