@@ -70,28 +70,39 @@ module ade_mec_tree_init
     return LEVEL_W'(8);
   endfunction
 
-  logic [MAX_LEVELS-1:0][MADDR_W-1:0] span_q;
-  logic [   MADDR_W-1:0]              start_q;
-  logic [MAX_LEVELS-1:0][MADDR_W-1:0] base_q;
-  logic [   LEVEL_W-1:0]              top_q;
+  // The configuration is registered first, and each step after it, because
+  // it holds still outside OFF and the bases are needed only from INIT on.
+  logic [     BASE_W-1:0]              meta_q;
+  logic [LINES_LOG_W-1:0]              log_q;
+  logic [    MADDR_W-1:0]              mac_area_q;
+  logic [ MAX_LEVELS-1:0][MADDR_W-1:0] span_q;
+  logic [    MADDR_W-1:0]              start_q;
+  logic [ MAX_LEVELS-1:0][MADDR_W-1:0] base_q;
+  logic [    LEVEL_W-1:0]              top_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_q  <= '0;
-      start_q <= '0;
-      base_q  <= '0;
-      top_q   <= '0;
+      meta_q     <= '0;
+      log_q      <= '0;
+      mac_area_q <= '0;
+      span_q     <= '0;
+      start_q    <= '0;
+      base_q     <= '0;
+      top_q      <= '0;
     end else begin
-      start_q <= {cfg.meta_base, 12'h000} + (MADDR_W'(1) << (LOG_W'(cfg.lines_log) + LOG_W'(3)));
+      meta_q     <= cfg.meta_base;
+      log_q      <= cfg.lines_log;
+      mac_area_q <= MADDR_W'(1) << (LOG_W'(log_q) + LOG_W'(3));
+      start_q    <= {meta_q, 12'h000} + mac_area_q;
       for (int m = 0; m < MAX_LEVELS; m++) begin
-        if (32'(cfg.lines_log) + 6 >= 3 * m) begin
-          span_q[m] <= ones_every_third(m) << (32'(cfg.lines_log) + 6 - 3 * m);
+        if (32'(log_q) + 6 >= 3 * m) begin
+          span_q[m] <= ones_every_third(m) << (32'(log_q) + 6 - 3 * m);
         end else begin
           span_q[m] <= '0;
         end
         base_q[m] <= start_q + span_q[m];
       end
-      top_q <= levels_of(cfg.lines_log) - LEVEL_W'(1);
+      top_q <= levels_of(log_q) - LEVEL_W'(1);
     end
   end
 
@@ -157,8 +168,8 @@ module ade_mec_tree_init
           setup_q <= setup_q + 3'd1;
           level_q <= '0;
           index_q <= '0;
-          last_q  <= last_index(cfg.lines_log, '0);
-          if (setup_q == 3'd3) init_q <= I_RUN;
+          last_q  <= last_index(log_q, '0);
+          if (setup_q == 3'd6) init_q <= I_RUN;
         end
         I_RUN: begin
           if (claim_ready) begin
@@ -169,7 +180,7 @@ module ade_mec_tree_init
             end else begin
               level_q <= level_q + LEVEL_W'(1);
               index_q <= '0;
-              last_q  <= last_index(cfg.lines_log, level_q + LEVEL_W'(1));
+              last_q  <= last_index(log_q, level_q + LEVEL_W'(1));
             end
           end
         end

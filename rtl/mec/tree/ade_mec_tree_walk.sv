@@ -450,13 +450,20 @@ module ade_mec_tree_walk
   // Fetch
   // ==========================================================================
 
-  // Address of the node in fetch, and the parent counter of a top node
+  // Address of the node to fetch, in two steps: the level base, then the
+  // add. Level and index hold for at least two cycles before FETCH.
+  logic [WALKS-1:0][MADDR_W-1:0] base_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      base_q <= '0;
       addr_q <= '0;
     end else begin
       for (int w = 0; w < WALKS; w++) begin
-        if (state_q[w] == W_HOLD) addr_q[w] <= node_addr(level_base[level_q[w]], index_q[w]);
+        if ((state_q[w] == W_HOLD) || (state_q[w] == W_ALLOC)) begin
+          base_q[w] <= level_base[level_q[w]];
+          addr_q[w] <= node_addr(base_q[w], index_q[w]);
+        end
       end
     end
   end

@@ -442,14 +442,20 @@ module ade_mec_tree_wb
     end
   end
 
-  // Address of the slot's node, while it fills
+  // Address of the slot's node in two steps, the level base and then the
+  // add, long before the slot reaches SEND
+  logic [P-1:0][MADDR_W-1:0] base_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      base_q <= '0;
       addr_q <= '0;
     end else begin
       for (int s = 0; s < N; s++) begin
-        if (state_q[s] == S_FILL)
-          addr_q[s] <= node_addr(level_base[node_q[s].level], node_q[s].index);
+        if ((state_q[s] == S_FILL) || (state_q[s] == S_SIGN)) begin
+          base_q[s] <= level_base[node_q[s].level];
+          addr_q[s] <= node_addr(base_q[s], node_q[s].index);
+        end
       end
     end
   end
