@@ -291,6 +291,8 @@ tree_parent_kept             thrash with every level-0 node dirty
 tree_evict_pinned            a write stream on one node while walks evict
 tree_thrash                  random lines over a region far larger than the
                              cache
+tree_roots                   regions of 2, 3 and 3 levels with 8, 2 and 4
+                             roots, whose top nodes are written back often
 tree_sequential_writes       a sequential write stream with a walk on every
                              eighth line
 tree_backpressure            tight handshakes and memory latency up to 300

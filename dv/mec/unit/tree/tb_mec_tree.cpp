@@ -1221,6 +1221,22 @@ static bool test_walks_shared(Bench& bench) {
   return bench.failures_ == 0;
 }
 
+// Small regions, whose top nodes are evicted and written back often, so the
+// root counters move
+static bool test_roots(Bench& bench) {
+  auto random = [&] { return bench.rng_(); };
+  for (int log : {9, 10, 11}) {
+    bench.configure(log, log == 10);
+    if (!bench.init()) return false;
+    for (int round = 0; round < 2; round++) {
+      if (!bench.traffic(4000, random, 70)) return false;
+      if (!bench.flush()) return false;
+      bench.check_image();
+    }
+  }
+  return bench.failures_ == 0;
+}
+
 // Random lines over a region far larger than the cache
 static bool test_thrash(Bench& bench) {
   bench.configure(deep_log(), false);
@@ -1424,6 +1440,7 @@ int main(int argc, char** argv) {
       {"tree_parent_kept", test_parent_kept},
       {"tree_evict_pinned", test_evict_pinned},
       {"tree_thrash", test_thrash},
+      {"tree_roots", test_roots},
       {"tree_sequential_writes", test_sequential_writes},
       {"tree_backpressure", test_backpressure},
       {"tree_node_mac", test_node_mac},
