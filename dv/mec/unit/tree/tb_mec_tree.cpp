@@ -497,7 +497,7 @@ class Bench {
   uint64_t init_start_cycle_ = 0, init_first_cycle_ = 0;
   uint64_t zeroize_cycles_ = 0;
   uint64_t latency_min_ = ~0ull, latency_sum_ = 0;
-  uint64_t cov_hold_ = 0, cov_wait_ = 0, cov_fwd_last_ = 0, cov_fwd_c4_ = 0, cov_evict_dirty_ = 0;
+  uint64_t cov_hold_ = 0, cov_wait_ = 0, cov_fwd_last_ = 0, cov_fwd_c4_ = 0, cov_evict_dirty_ = 0, cov_nowalk_ = 0;
 
   // A test that never reached the event it aims at fails
   void need(uint64_t count, const char* what) {
@@ -686,6 +686,7 @@ class Bench {
     cov_fwd_last_ += top_->cov_fwd_last;
     cov_fwd_c4_ += top_->cov_fwd_c4;
     cov_evict_dirty_ += top_->cov_evict_dirty;
+    cov_nowalk_ += top_->cov_nowalk;
     if (top_->tree_ctl_walk) walks_++;
     if (top_->tree_ctl_writeback) writebacks_++;
     if (top_->err_valid) take_error(locked);
@@ -1247,9 +1248,10 @@ static bool test_thrash(Bench& bench) {
     if (!bench.flush()) return false;
     bench.check_image();
   }
-  printf("  thrash: %llu walks, %llu write-backs, %llu hits, %llu fetches\n", (unsigned long long)bench.walks_,
-         (unsigned long long)bench.writebacks_, (unsigned long long)bench.hits_,
-         (unsigned long long)bench.fetch_count_);
+  printf("  thrash: %llu walks, %llu write-backs, %llu hits, %llu fetches, %llu lookups parked without a walk\n",
+         (unsigned long long)bench.walks_, (unsigned long long)bench.writebacks_, (unsigned long long)bench.hits_,
+         (unsigned long long)bench.fetch_count_, (unsigned long long)bench.cov_nowalk_);
+  bench.need(bench.cov_nowalk_, "a lookup parked with every walk busy");
   return bench.failures_ == 0;
 }
 

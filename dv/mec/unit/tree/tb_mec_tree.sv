@@ -90,7 +90,8 @@ module tb_mec_tree
     output logic cov_wait,
     output logic cov_fwd_last,
     output logic cov_fwd_c4,
-    output logic cov_evict_dirty
+    output logic cov_evict_dirty,
+    output logic cov_nowalk
 );
 
   mec_state_e   state;
@@ -188,6 +189,7 @@ module tb_mec_tree
   assign cov_fwd_last    = u_tree.u_pipe.p2_q.valid && u_tree.u_pipe.p2_q.from_last;
   assign cov_fwd_c4      = u_tree.u_pipe.p3_q.valid && u_tree.u_pipe.p3_q.from_c4;
   assign cov_evict_dirty = u_tree.u_tags.alloc_dirty;
+  assign cov_nowalk      = u_tree.miss_valid && u_tree.park_nowalk;
 
   // Struct unpacking
   assign err_code        = err.code;
