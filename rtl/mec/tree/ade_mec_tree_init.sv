@@ -70,6 +70,9 @@ module ade_mec_tree_init
     return LEVEL_W'(8);
   endfunction
 
+  localparam int HALF_W = MADDR_W / 2;
+  localparam int HIGH_W = MADDR_W - HALF_W;
+
   // The configuration is registered first, and each step after it, because
   // it holds still outside OFF and the bases are needed only from INIT on.
   logic [     BASE_W-1:0]              meta_q;
@@ -77,6 +80,9 @@ module ade_mec_tree_init
   logic [    MADDR_W-1:0]              mac_area_q;
   logic [ MAX_LEVELS-1:0][MADDR_W-1:0] span_q;
   logic [    MADDR_W-1:0]              start_q;
+  logic [ MAX_LEVELS-1:0][   HALF_W:0] low_q;
+  logic [ MAX_LEVELS-1:0][ HIGH_W-1:0] high_a_q;
+  logic [ MAX_LEVELS-1:0][ HIGH_W-1:0] high_b_q;
   logic [ MAX_LEVELS-1:0][MADDR_W-1:0] base_q;
   logic [    LEVEL_W-1:0]              top_q;
 
@@ -87,6 +93,9 @@ module ade_mec_tree_init
       mac_area_q <= '0;
       span_q     <= '0;
       start_q    <= '0;
+      low_q      <= '0;
+      high_a_q   <= '0;
+      high_b_q   <= '0;
       base_q     <= '0;
       top_q      <= '0;
     end else begin
@@ -100,7 +109,11 @@ module ade_mec_tree_init
         end else begin
           span_q[m] <= '0;
         end
-        base_q[m] <= start_q + span_q[m];
+        // The add is split at the middle, with the carry registered
+        low_q[m] <= (HALF_W + 1)'(start_q[HALF_W-1:0]) + (HALF_W + 1)'(span_q[m][HALF_W-1:0]);
+        high_a_q[m] <= start_q[MADDR_W-1:HALF_W];
+        high_b_q[m] <= span_q[m][MADDR_W-1:HALF_W];
+        base_q[m] <= {high_a_q[m] + high_b_q[m] + HIGH_W'(low_q[m][HALF_W]), low_q[m][HALF_W-1:0]};
       end
       top_q <= levels_of(log_q) - LEVEL_W'(1);
     end
@@ -169,7 +182,7 @@ module ade_mec_tree_init
           level_q <= '0;
           index_q <= '0;
           last_q  <= last_index(log_q, '0);
-          if (setup_q == 3'd6) init_q <= I_RUN;
+          if (setup_q == 3'd7) init_q <= I_RUN;
         end
         I_RUN: begin
           if (claim_ready) begin
