@@ -73,7 +73,8 @@ module ade_mec_tree_wb
     S_SIGN  = 3'd2,
     S_SEND  = 3'd3,
     S_WAIT  = 3'd4,
-    S_STUCK = 3'd5
+    S_STUCK = 3'd5,
+    S_DRAIN = 3'd6
   } slot_state_e;
 
   localparam int N = WB_DEPTH;
@@ -255,25 +256,62 @@ module ade_mec_tree_wb
   end
 
   // ==========================================================================
+  // Write IDs
+  // ==========================================================================
+
+  // A node write holds its memory ID until its B. A write-back keeps its slot
+  // (and so its node in the table) until then too, but an init write gives
+  // its slot back once its beats have left, so more init writes are in
+  // flight than there are slots.
+  localparam int WIDS = 1 << SLOT_W;
+
+  logic      [  WIDS-1:0]               wid_busy_q;
+  logic      [  WIDS-1:0][WB_IDX_W-1:0] wid_slot_q;
+  logic      [  WIDS-1:0]               wid_init_q;
+  node_tag_t [  WIDS-1:0]               wid_node_q;
+  logic      [  WIDS-1:0]               wid_err_q;
+  logic      [SLOT_W-1:0]               wid_pick;
+  logic      [SLOT_W-1:0]               wid_err_pick;
+  logic                                 wid_free;
+  logic                                 bresp_hit;
+  logic                                 wid_err_out;
+
+  always_comb begin
+    wid_pick     = '0;
+    wid_err_pick = '0;
+    for (int i = WIDS - 1; i >= 0; i--) begin
+      if (!wid_busy_q[i]) wid_pick = SLOT_W'(i);
+      if (wid_err_q[i]) wid_err_pick = SLOT_W'(i);
+    end
+  end
+
+  assign wid_free  = !(&wid_busy_q);
+  assign bresp_hit = bresp_valid && wid_busy_q[bresp.slot];
+
+  // ==========================================================================
   // Write commands and beats
   // ==========================================================================
 
   logic                wcmd_busy_q;
   logic [WB_IDX_W-1:0] wcmd_slot_q;
+  logic [  SLOT_W-1:0] wcmd_id_q;
   logic                wcmd_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wcmd_busy_q <= 1'b0;
       wcmd_slot_q <= '0;
+      wcmd_id_q   <= '0;
     end else if (zeroize) begin
       wcmd_busy_q <= 1'b0;
       wcmd_slot_q <= '0;
+      wcmd_id_q   <= '0;
     end else if (wcmd_busy_q) begin
       if (wcmd_fire) wcmd_busy_q <= 1'b0;
-    end else if ((|want_send) && !locked) begin
+    end else if ((|want_send) && wid_free && !locked) begin
       wcmd_busy_q <= 1'b1;
       wcmd_slot_q <= send_pick;
+      wcmd_id_q   <= wid_pick;
     end
   end
 
@@ -283,8 +321,33 @@ module ade_mec_tree_wb
 
   always_comb begin
     wcmd      = '0;
-    wcmd.slot = SLOT_W'(wcmd_slot_q);
+    wcmd.slot = wcmd_id_q;
     wcmd.addr = addr_q[wcmd_slot_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wid_busy_q <= '0;
+      wid_slot_q <= '0;
+      wid_init_q <= '0;
+      wid_node_q <= '0;
+      wid_err_q  <= '0;
+    end else if (zeroize) begin
+      wid_busy_q <= '0;
+      wid_err_q  <= '0;
+    end else begin
+      if (bresp_hit) begin
+        wid_busy_q[bresp.slot] <= 1'b0;
+        if (bresp.error) wid_err_q[bresp.slot] <= 1'b1;
+      end
+      if (wid_err_out) wid_err_q[wid_err_pick] <= 1'b0;
+      if (wcmd_fire) begin
+        wid_busy_q[wcmd_id_q] <= 1'b1;
+        wid_slot_q[wcmd_id_q] <= wcmd_slot_q;
+        wid_init_q[wcmd_id_q] <= (kind_q[wcmd_slot_q] == WB_INIT);
+        wid_node_q[wcmd_id_q] <= node_q[wcmd_slot_q];
+      end
+    end
   end
 
   // Beats follow in command order, and are sent even in LOCKED and zeroize
@@ -358,12 +421,13 @@ module ade_mec_tree_wb
     end else if (zeroize) begin
       // Slots whose beats are still owed keep them until they leave
       for (int s = 0; s < N; s++) begin
-        if (!((state_q[s] == S_WAIT) && !beats_done_q[s])) begin
+        logic owed;
+        owed = ((state_q[s] == S_WAIT) || (state_q[s] == S_DRAIN)) && !beats_done_q[s] &&
+            !(beat_fire && beat_last && (beat_head == WB_IDX_W'(s)));
+        if (!owed) begin
           state_q[s] <= S_FREE;
           data_q[s]  <= '0;
         end
-        if (beat_fire && beat_last && (beat_head == WB_IDX_W'(s))) beats_done_q[s] <= 1'b1;
-        if (bresp_valid && (bresp.slot == SLOT_W'(s))) state_q[s] <= S_FREE;
         err_pend_q[s] <= 1'b0;
       end
     end else begin
@@ -427,14 +491,16 @@ module ade_mec_tree_wb
         end
 
         // Send
-        if (wcmd_fire && (wcmd_slot_q == WB_IDX_W'(s))) state_q[s] <= S_WAIT;
-        if (beat_fire && beat_last && (beat_head == WB_IDX_W'(s))) beats_done_q[s] <= 1'b1;
-        if (bresp_valid && (bresp.slot == SLOT_W'(s)) && (state_q[s] == S_WAIT)) begin
+        if (wcmd_fire && (wcmd_slot_q == WB_IDX_W'(s))) begin
+          state_q[s] <= (kind_q[s] == WB_INIT) ? S_DRAIN : S_WAIT;
+        end
+        if (beat_fire && beat_last && (beat_head == WB_IDX_W'(s))) begin
+          beats_done_q[s] <= 1'b1;
+          if (state_q[s] == S_DRAIN) state_q[s] <= S_FREE;
+        end
+        if (bresp_hit && !wid_init_q[bresp.slot] && (wid_slot_q[bresp.slot] == WB_IDX_W'(s)) &&
+            (state_q[s] == S_WAIT)) begin
           state_q[s] <= S_FREE;
-          if (bresp.error) begin
-            err_pend_q[s] <= 1'b1;
-            err_code_q[s] <= ERR_MEM_WRITE;
-          end
         end
 
         if (err_valid && (err_pick == WB_IDX_W'(s))) err_pend_q[s] <= 1'b0;
@@ -464,14 +530,22 @@ module ade_mec_tree_wb
   // Errors and table
   // ==========================================================================
 
-  assign err_valid = |want_err;
+  // A PARENT error of a slot first, then a MEM_WRITE error of a write ID
+  assign wid_err_out = !(|want_err) && (|wid_err_q);
+  assign err_valid   = (|want_err) || (|wid_err_q);
 
   always_comb begin
-    err       = '0;
-    err.code  = err_code_q[err_pick];
-    err.node  = 1'b1;
-    err.level = node_q[err_pick].level;
-    err.index = LINE_W'(node_q[err_pick].index);
+    err      = '0;
+    err.node = 1'b1;
+    if (|want_err) begin
+      err.code  = err_code_q[err_pick];
+      err.level = node_q[err_pick].level;
+      err.index = LINE_W'(node_q[err_pick].index);
+    end else begin
+      err.code  = ERR_MEM_WRITE;
+      err.level = wid_node_q[wid_err_pick].level;
+      err.index = LINE_W'(wid_node_q[wid_err_pick].index);
+    end
   end
 
   always_comb begin
@@ -481,7 +555,7 @@ module ade_mec_tree_wb
     end
   end
 
-  assign all_free = &is_free;
+  assign all_free = (&is_free) && !(|wid_busy_q);
 
   // Evicted children still counted by their parent, read by the checker
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1091,6 +1091,14 @@ static bool test_init_image(Bench& bench) {
     bench.check_image();
     printf("  INIT of %d lines: %.2f cycles per node\n", 1 << log, bench.init_rate_);
   }
+  // The memory of the targets: 64 cycles, every channel ready; a tag 36
+  // cycles after its pad job, as an AES-256 pad and the GHASH finish take
+  bench.knobs_ = {100, 100, 100, 100, 100, 100, 64, 64, 36, 36};
+  bench.configure(12, true);
+  if (!bench.init()) return false;
+  bench.check_image();
+  printf("  INIT of 4096 lines, 64-cycle memory: %.2f cycles per node, first write %llu cycles after the start\n",
+         bench.init_rate_, (unsigned long long)(bench.init_first_cycle_ - bench.init_start_cycle_));
   return bench.failures_ == 0;
 }
 
