@@ -173,14 +173,19 @@ FILL     wait for the copy from C3 and the new parent counter (a PARENT
          operation, or the root counter incremented in place)
 SIGN     pad job on the write lane, four blocks on ``tree_mac_wr_block``,
          wait for ``mac_tree_wr_tag``
-SEND     write command; the beats follow in command order
-WAIT     wait for the B; the node's tag stays in the table until then
+SEND     write command, with a free write ID; the beats follow in
+         command order
+WAIT     wait for the B of a write-back; the node's tag stays in the table
+         until then
+DRAIN    wait for the beats of an init write; the slot is then free
 STUCK    the parent counter was at CTR_MAX
 =======  ====================================================================
 
 A parent counter at CTR_MAX is not incremented. The slot raises PARENT and
-stays until a zeroize. A B with an error raises MEM_WRITE. Slot s writes with
-memory ID slot s and signs with MAC context {1, s}. The tree unit raises only
+stays until a zeroize. Slot s signs with MAC context {1, s}. A node write
+takes the first free of the 2^SLOT_W write IDs (the ``slot`` field of
+``tree_mem_wcmd``) and holds it until its B, which the ID leads back to its
+slot. A B with an error raises MEM_WRITE with the node of its ID. The tree unit raises only
 these two errors on ``tree_ctl_err``. A fetch failure reaches the request unit
 as the status and level of each failed lookup's result, and the request unit
 raises it per request.
@@ -193,14 +198,17 @@ starts at META_BASE + 8N plus 2^(LINES_LOG + 6 - 3m) times 1 + 8 + ... +
 8^(m-1), a pattern of ones every third bit, so a shift and an add give it.
 The init engine clears the cache, the walks and the root counters, then
 claims one slot per node, level 0 first, with zero counters and parent
-counter zero. ``tree_ctl_init_done`` pulses when the last slot is free.
+counter zero. ``tree_ctl_init_done`` pulses when every slot is free and
+every write ID has had its B.
 
-Because a slot is both the memory ID and the MAC context of its node write,
-at most WB_DEPTH init writes are in flight, and each holds its slot from the
-claim through its pad, its tag and its B. The init rate is therefore about
-(pad latency + MAC latency + write response latency + 10) / WB_DEPTH cycles
-per node, about 14 cycles at the default build and 21 at the minimum build
-with the testbench's memory of 20 to 90 cycles.
+An init slot is held from its claim through its pad and tag until its beats
+have left, about 45 cycles with an AES-256 pad, and a write ID from the
+command to the B. With a memory of 64 cycles, every channel ready and a tag
+36 cycles after its pad job, the testbench measures 8.7 cycles per node at
+the default build (8 write IDs) and 17.4 at the minimum build (4 write IDs),
+with the first node write 54 cycles after ``ctl_tree_init_start``. One node
+every 4 cycles needs about 18 write IDs and 12 write-lane MAC contexts in
+flight.
 
 The flush engine waits for ``req_tree_idle``, idle walks, an empty park, an
 empty pipeline and free slots. For each level from 0 upward it issues FLUSH
@@ -258,6 +266,8 @@ a_unique_writebacks          no two busy slots hold one node
 a_evict_free                 a victim is valid, unpinned and childless
 a_no_fetch_in_writeback      a node read never names a node in the
                              write-back table
+a_write_id_free,             a write command takes a free write ID, and a
+a_write_response_due         B answers a write ID in use
 ===========================  =================================================
 
 Testbench
@@ -279,7 +289,8 @@ listed in the following table.
 ===========================  =================================================
 Test                         Case
 ===========================  =================================================
-tree_init_image              INIT at 2, 4 and 8 roots, every node once
+tree_init_image              INIT at 2, 4 and 8 roots, every node once, and
+                             the init rate with a 64-cycle memory
 tree_hits                    sequential lookups that fit the cache
 tree_forwarding              back-to-back increments of the lines of a node
 tree_shared_parent_fetch     lines 0, 8, 16, ... right after INIT, writes,

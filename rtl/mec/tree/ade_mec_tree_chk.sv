@@ -57,7 +57,14 @@ module ade_mec_tree_chk
 
     // Write-back slots whose parent increment is not yet written
     input logic [WB_SLOTS-1:0]              wb_pending,
-    input logic [WB_SLOTS-1:0][ENTRY_W-1:0] wb_parent
+    input logic [WB_SLOTS-1:0][ENTRY_W-1:0] wb_parent,
+
+    // Node write IDs in use, and node write responses
+    input logic        [(1<<SLOT_W)-1:0] wid_busy,
+    input logic                          mem_tree_bresp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input node_bresp_t                   mem_tree_bresp
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int N = META_ENTRIES;
@@ -223,6 +230,14 @@ module ade_mec_tree_chk
   a_no_fetch_in_writeback :
   assert property (disable iff (!rst_n) tree_mem_rcmd_valid |-> !fetch_in_wb);
 
+  a_write_id_free :
+  assert property (disable iff (!rst_n || ctl_zeroize)
+    tree_mem_wcmd_valid |-> !wid_busy[tree_mem_wcmd.slot]);
+
+  a_write_response_due :
+  assert property (disable iff (!rst_n || ctl_zeroize)
+    mem_tree_bresp_valid |-> wid_busy[mem_tree_bresp.slot]);
+
 endmodule
 
 bind ade_mec_tree ade_mec_tree_chk u_chk (
@@ -236,5 +251,6 @@ bind ade_mec_tree ade_mec_tree_chk u_chk (
     .evict     (u_tags.alloc_evict),
     .victim    (u_tags.cand_q),
     .wb_pending(u_wb.pending),
-    .wb_parent (u_wb.parent_q)
+    .wb_parent (u_wb.parent_q),
+    .wid_busy  (u_wb.wid_busy_q)
 );
