@@ -56,16 +56,16 @@ listed in the following table.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-C0     tag compare over every valid entry and every in-fetch tag; pin on a
-       hit or a named entry; allocation, eviction and flush checks; slot
-       claim
-C1     RAM read; misses handed to the walks; compare results to the walks;
-       forwarding selects for C2
+C0     Tag compare over every valid entry and every in-fetch tag. Pin on a
+       hit or a named entry. Allocation, eviction and flush checks, slot
+       claim.
+C1     RAM read. Misses and compare results go to the walks. Forwarding
+       selects for C2.
 C2     RAM data, or the words of the write in C4 or of the write of the
-       previous cycle when they name the entry, the newer first
-C3     the words of the write now in C4 when it names the entry; counter
-       select, increment and limit check; copy into a write-back slot
-C4     RAM write, dirty bit, unpin, child counts, insert; results
+       previous cycle when they name the entry, the newer first.
+C3     The words of the write now in C4 when it names the entry. Counter
+       select, increment and limit check. Copy into a write-back slot.
+C4     RAM write, dirty bit, unpin, child counts and insert. Results.
 =====  =====================================================================
 
 The RAM is written as whole 448-bit words, so an update reads the node,
@@ -80,12 +80,12 @@ The operations are listed in the following table.
 =========  ===================  =============================================
 Operation  Source               Effect
 =========  ===================  =============================================
-LOOKUP     request port, park   level-0 compare; on a hit read and, with
-                                incr, increment the line counter; result
+LOOKUP     request port, park   level-0 compare, and on a hit a read (with
+                                incr, an increment) of the line counter
 FAIL       park                 failure result of a lookup whose walk failed
 WALK       walk                 compare of an ancestor on the way up
-FIND       walk                 compare of the next node on the way down; a
-                                miss sets the walk's in-fetch tag
+FIND       walk                 compare of the next node on the way down, a
+                                miss setting the walk's in-fetch tag
 ALLOC      walk                 take a free entry, or evict the victim
 READ       walk                 read the parent counter of a fetch
 INSERT     walk                 write a checked node into its entry
@@ -113,7 +113,7 @@ write-back slot whose parent increment has not yet been written. An insert
 raises it in C4, a clean eviction lowers it in C0, and the PARENT operation
 of an eviction lowers it in C4 with the incremented counter. An entry is a
 victim only when it is valid, unpinned and childless and, when dirty, a
-write-back slot is free. A free entry is taken first; otherwise the victim
+write-back slot is free. A free entry is taken first. Otherwise the victim
 is the first such entry at or after a round-robin pointer. The candidate is
 searched every cycle into a register and checked again in C0, where no other
 operation runs in that cycle.
@@ -129,17 +129,18 @@ listed in the following table.
 =======  ====================================================================
 State    Work
 =======  ====================================================================
-UP       WALK compare of the ancestor at level m, from level 1 upward; a hit
-         pins the ancestor; a miss of the top node takes the root counter
-DOWN     FIND compare of the next node; a hit (fetched meanwhile by another
-         walk) moves the pin down; a miss sets the in-fetch tag
-WAIT     the node is in fetch by another walk; compare again when its
-         in-fetch tag clears
+UP       WALK compare of the ancestor at level m, from level 1 upward. A hit
+         pins the ancestor. A miss of the top node takes the root counter.
+DOWN     FIND compare of the next node. A hit (fetched meanwhile by another
+         walk) moves the pin down. A miss sets the in-fetch tag.
+WAIT     The node is in fetch by another walk. Compare again when its
+         in-fetch tag clears.
 HOLD     wait while the node is in the write-back table
 ALLOC    take an entry for the fetch, reserved until the insert
 FETCH    node read, READ of the parent counter, pad job on the read lane,
          four beats into the walk's staging buffer, tag compare
-INSERT   INSERT operation; the in-fetch tag clears as the entry becomes valid
+INSERT   INSERT operation. The in-fetch tag clears as the entry becomes
+         valid.
 DONE     the parked lookups replay through the pipeline and hit the pinned
          level-0 node
 FAIL     the parked lookups get TREE_NODE_MAC or TREE_MEM_READ with the level
@@ -173,11 +174,11 @@ FILL     wait for the copy from C3 and the new parent counter (a PARENT
          operation, or the root counter incremented in place)
 SIGN     pad job on the write lane, four blocks on ``tree_mac_wr_block``,
          wait for ``mac_tree_wr_tag``
-SEND     write command, with a free write ID; the beats follow in
-         command order
-WAIT     wait for the B of a write-back; the node's tag stays in the table
-         until then
-DRAIN    wait for the beats of an init write; the slot is then free
+SEND     Write command with a free write ID. The beats follow in command
+         order.
+WAIT     Wait for the B of a write-back. The node's tag stays in the table
+         until then.
+DRAIN    Wait for the beats of an init write, then free the slot.
 STUCK    the parent counter was at CTR_MAX
 =======  ====================================================================
 
