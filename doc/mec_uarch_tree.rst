@@ -135,16 +135,17 @@ DOWN     FIND compare of the next node. A hit (fetched meanwhile by another
          walk) moves the pin down. A miss sets the in-fetch tag.
 WAIT     The node is in fetch by another walk. Compare again when its
          in-fetch tag clears.
-HOLD     wait while the node is in the write-back table
-ALLOC    take an entry for the fetch, reserved until the insert
-FETCH    node read, READ of the parent counter, pad job on the read lane,
-         four beats into the walk's staging buffer, tag compare
+HOLD     Wait while the node is in the write-back table.
+ALLOC    Take an entry for the fetch, reserved until the insert.
+FETCH    Node read, READ of the parent counter, pad job on the read lane,
+         four beats into the walk's staging buffer and tag compare.
 INSERT   INSERT operation. The in-fetch tag clears as the entry becomes
          valid.
-DONE     the parked lookups replay through the pipeline and hit the pinned
-         level-0 node
-FAIL     the parked lookups get TREE_NODE_MAC or TREE_MEM_READ with the level
-RELEASE  UNPIN of the walk's pin, then idle
+DONE     The parked lookups replay through the pipeline and hit the pinned
+         level-0 node.
+FAIL     The parked lookups get TREE_NODE_MAC or TREE_MEM_READ with the
+         level.
+RELEASE  UNPIN of the walk's pin, then idle.
 =======  ====================================================================
 
 A compare takes two cycles from request to result, so a walk looks up one
@@ -170,16 +171,16 @@ following table.
 =======  ====================================================================
 State    Work
 =======  ====================================================================
-FILL     wait for the copy from C3 and the new parent counter (a PARENT
-         operation, or the root counter incremented in place)
-SIGN     pad job on the write lane, four blocks on ``tree_mac_wr_block``,
-         wait for ``mac_tree_wr_tag``
+FILL     Wait for the copy from C3 and the new parent counter (a PARENT
+         operation, or the root counter incremented in place).
+SIGN     Pad job on the write lane and four blocks on
+         ``tree_mac_wr_block``, then wait for ``mac_tree_wr_tag``.
 SEND     Write command with a free write ID. The beats follow in command
          order.
 WAIT     Wait for the B of a write-back. The node's tag stays in the table
          until then.
 DRAIN    Wait for the beats of an init write, then free the slot.
-STUCK    the parent counter was at CTR_MAX
+STUCK    The parent counter was at CTR_MAX.
 =======  ====================================================================
 
 A parent counter at CTR_MAX is not incremented. The slot raises PARENT and
