@@ -354,7 +354,9 @@ level, each with zero counters and its MAC under parent counter 0, as
 64-byte writes in any order. It writes no data line and no MAC of the MAC
 area, because every line counter is zero. With the memory write channel
 always ready, the first node write is issued within 256 cycles of the INIT
-command, and node writes are then issued at one node per 4 cycles. The block
+command. Node writes then follow as fast as the node signing and the memory
+write IDs allow, at most one node per 4 cycles. The rate is measured by
+``make test`` and reported in the README. The block
 enters READY, and sets INIT_DONE, when every node write has returned OKAY. A
 node write that returns an error logs MEM_WRITE and locks the block.
 
