@@ -12,3 +12,4 @@
 -F dfl/enc/enc_chk.f
 -F dfl/dec/dec_chk.f
 -F dfl/copy/copy_chk.f
+-F dfl/top/top_chk.f

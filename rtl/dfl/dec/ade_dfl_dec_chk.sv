@@ -111,7 +111,8 @@ module ade_dfl_dec_chk
   // ==========================================================================
 
   // The decoder's own cycles of a job, from its first input beat to its end,
-  // stay within the bound of hostile input less the copy engine's share
+  // stay within the bound of hostile input less the copy engine's share,
+  // which a_cycle_bound in ade_dfl_top_chk adds
   logic        bound_counting;
   logic [31:0] bound_cycles;
   logic [31:0] bound_cycles_max;
@@ -130,7 +131,7 @@ module ade_dfl_dec_chk
       .bound     (bound_cycles_max)
   );
 
-  a_cycle_bound :
+  a_dec_cycle_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     bound_counting |-> bound_cycles <= bound_cycles_max);
 
