@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <string>
 
 #include "dfl_streams.h"
@@ -17,6 +18,7 @@ namespace {
 
 namespace ds = dfl_streams;
 using ds::Bytes;
+using ds::RawHeader;
 
 constexpr uint32_t kOutMaxAll = (1u << 24) - 1;
 constexpr size_t kPerfBytes = 1 << 19;
@@ -407,6 +409,90 @@ TB_TEST(dfl_dec_out_max) {
   env.run_until_idle();
   check_intended(env, intended);
   dump_mismatches(env, first_id);
+}
+
+// ============================================================================
+// Cycle bound
+// ============================================================================
+
+// Cycles of one pair of rebuild_stream by the stage bounds of the
+// microarchitecture document (section 8.9): the dynamic block's three header
+// fields, code-length build, four code-length symbols, table build and end of
+// block, then the fixed block's header, table build and end of block
+constexpr uint64_t kPairStageCycles = (3 + 29 + 9 + 164 + 2) + (1 + 164 + 2);
+
+// Streams that cost the decoder the most cycles per input bit, each as the
+// only job in flight with both ports at full rate. The completion must come
+// within 1,024 + 128 x job_in_len + 2 x OUT_BYTES + the input beats of the
+// first input beat (interface datasheet section 7), and each pair of a
+// rebuild stream within the sum of its stage bounds.
+TB_TEST(dfl_dec_cycle_bound) {
+  set_backpressure(env, 1.0, 1.0);
+  env.poll_gap_max = 0;
+  env.axi_delay_max = 0;
+  env.axi_ready_probability = 1.0;
+
+  // One byte for the stored tail and for the dynamic block ahead of each job
+  const Bytes one = {0x5a};
+  RawHeader bad_clen;
+  bad_clen.hclen = 19;
+  bad_clen.clen = std::vector<uint8_t>(19, 1);
+  ds::BitWriter header_only;
+  ds::put_raw_dynamic(header_only, bad_clen, true);
+  header_only.bits(0, 40);
+
+  constexpr int kFewPairs = 8;
+  constexpr int kManyPairs = 64;
+  const std::vector<std::pair<std::string, Bytes>> streams = {
+      {"rebuild_1", ds::rebuild_stream(1)},
+      {"rebuild_8", ds::rebuild_stream(kFewPairs)},
+      {"rebuild_64", ds::rebuild_stream(kManyPairs)},
+      {"fixed_empty", ds::fixed_stream({})},
+      {"clen_over", header_only.bytes()},
+      {"empty_stored_200", ds::empty_stored_stream(200, one)},
+      {"zeros_level9", ds::zlib_deflate(Bytes(100000, 0), 9, Z_DEFAULT_STRATEGY)},
+      {"text_huffman", ds::zlib_deflate(text_bytes(114, 4000), 6, Z_HUFFMAN_ONLY)},
+  };
+
+  double worst = 0.0;
+  std::string worst_name;
+  std::map<std::string, uint64_t> taken_by_name;
+  for (const auto& item : streams) {
+    // A dynamic block first, so the fixed tables are not kept from earlier
+    env.decompress(ds::dynamic_stream(ds::literals(one)), kOutMaxAll);
+    env.run_until_idle();
+    const int id = env.decompress(item.second, kOutMaxAll);
+    env.run_until_idle();
+    const JobRecord& record = env.job(id);
+    const uint64_t bound = 1024 + 128 * uint64_t{record.job.in_len} + 2 * uint64_t{record.cpl.out_bytes} +
+                           record.packet.size();
+    const uint64_t taken = record.cpl_cycle - record.first_in_cycle;
+    const double share = static_cast<double>(taken) / static_cast<double>(bound);
+    taken_by_name[item.first] = taken;
+    std::printf("%s: %u bytes in, %u bytes out, status %s, %llu cycles, bound %llu (%.1f %%)\n",
+                item.first.c_str(), record.job.in_len, record.cpl.out_bytes,
+                dfl::status_name(record.cpl.status), static_cast<unsigned long long>(taken),
+                static_cast<unsigned long long>(bound), 100.0 * share);
+    if (taken > bound) {
+      env.fail("%s: completion read %llu cycles after the first input beat, bound %llu", item.first.c_str(),
+               static_cast<unsigned long long>(taken), static_cast<unsigned long long>(bound));
+    }
+    if (share > worst) {
+      worst = share;
+      worst_name = item.first;
+    }
+  }
+  std::printf("most of the bound: %s at %.1f %%\n", worst_name.c_str(), 100.0 * worst);
+
+  // The cost of a pair, from the difference of two rebuild streams
+  const double pair = static_cast<double>(taken_by_name["rebuild_64"] - taken_by_name["rebuild_8"]) /
+                      static_cast<double>(kManyPairs - kFewPairs);
+  std::printf("rebuild pair: %.1f cycles, stage bounds %llu (%.1f %%)\n", pair,
+              static_cast<unsigned long long>(kPairStageCycles), 100.0 * pair / kPairStageCycles);
+  if (pair > static_cast<double>(kPairStageCycles)) {
+    env.fail("a rebuild pair takes %.1f cycles, above the %llu of its stage bounds", pair,
+             static_cast<unsigned long long>(kPairStageCycles));
+  }
 }
 
 // ============================================================================

@@ -409,6 +409,30 @@ Bytes empty_stored_stream(int count, const Bytes& tail) {
 }
 
 // ============================================================================
+// Decoder cycle bound
+// ============================================================================
+
+// The code-length code has two codes of one bit, for symbols 1 and 18, so
+// HCLEN reaches symbol 1 at 18 entries. Two runs of 18 zero the 256
+// literals, then end of block and the one distance get length 1 each.
+Bytes rebuild_stream(int pairs) {
+  RawHeader header;
+  header.hlit = 257;
+  header.hdist = 1;
+  header.hclen = 18;
+  header.clen[1] = 1;
+  header.clen[18] = 1;
+  header.runs = {{18, 127}, {18, 107}, {1, 0}, {1, 0}};
+  BitWriter writer;
+  for (int i = 0; i < pairs; i++) {
+    put_raw_dynamic(writer, header, false);
+    writer.huffman(0, 1);
+    put_fixed(writer, {}, i + 1 == pairs);
+  }
+  return writer.bytes();
+}
+
+// ============================================================================
 // Chosen matches
 // ============================================================================
 

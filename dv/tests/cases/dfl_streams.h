@@ -109,6 +109,15 @@ Bytes window_stream(uint64_t seed, uint32_t prefix_len, int distance, int length
                     Bytes* expected);
 
 // ============================================================================
+// Decoder cycle bound
+// ============================================================================
+
+// Pairs of the shortest dynamic block that the decoder accepts (HLIT 257,
+// HDIST 1, only end of block coded) and an empty fixed block, so every fixed
+// block rebuilds its tables. The last fixed block is final.
+Bytes rebuild_stream(int pairs);
+
+// ============================================================================
 // Hostile edits
 // ============================================================================
 
