@@ -239,8 +239,6 @@ module ade_dfl_dec_seq_fv
 
   logic       field_state;
   logic [6:0] field_need;
-  logic [7:0] clen_wait_q;
-  logic [7:0] table_wait_q;
   logic [7:0] clen_wait;
   logic [7:0] table_wait;
   logic [7:0] drain_wait;
@@ -249,13 +247,11 @@ module ade_dfl_dec_seq_fv
       .clk         (clk),
       .rst_n       (rst_n),
       .state_q     (5'(u_seq.state_q)),
-      .win_count   (win_count),
+      .win_pad     (win_count[2:0]),
       .hclen_bits_q(u_seq.hclen_bits_q),
       .pkt_done    (pkt_done),
       .field_state (field_state),
       .field_need  (field_need),
-      .clen_wait_q (clen_wait_q),
-      .table_wait_q(table_wait_q),
       .clen_wait   (clen_wait),
       .table_wait  (table_wait),
       .drain_wait  (drain_wait)
@@ -335,22 +331,22 @@ module ade_dfl_dec_seq_fv
       assert (d_fill_need_q <= fill_need(9'(D_SYMS)));
       assert (u_seq.hlit_q <= 9'd288);
       assert (u_seq.hdist_q <= 6'd32);
-      if (state == C_CLEN_CODES) assert (clen_wait_q + 8'd1 == 8'(ll_codes_age_q));
+      if (state == C_CLEN_CODES) assert (clen_wait == 8'(ll_codes_age_q));
       if (state == C_CLEN_FILL) begin
-        assert (clen_wait_q + 8'd1 == 8'd16 + 8'(ll_fill_age_q));
+        assert (clen_wait == 8'd16 + 8'(ll_fill_age_q));
         assert (ll_fill_need_q == fill_need(9'd19));
       end
       if ((state >= C_CLEN) && (state <= C_FILL) && !u_seq.fixed_q) begin
         assert (u_seq.hlit_q >= 9'd257);
       end
-      if (state == C_CODES_GO) assert (table_wait_q == '0);
-      if (state == C_FIXED) assert (table_wait_q == '0);
+      if (state == C_CODES_GO) assert (table_wait == 8'd1);
+      if (state == C_FIXED) assert (table_wait == 8'd1);
       if (state == C_CODES) begin
-        assert (table_wait_q == 8'(ll_codes_age_q));
+        assert (table_wait == 8'(ll_codes_age_q) + 8'd1);
         assert (ll_codes_age_q == d_codes_age_q);
       end
       if (state == C_FILL) begin
-        assert (table_wait_q == 8'd16 + 8'(ll_fill_age_q));
+        assert (table_wait == 8'd17 + 8'(ll_fill_age_q));
         assert (d_fill_need_q <= ll_fill_need_q);
         assert (d_fill_age_q == ((ll_fill_age_q < d_fill_need_q) ? ll_fill_age_q : d_fill_need_q));
       end

@@ -8,9 +8,7 @@
 module ade_dfl_dec_build_chk
   import ade_dfl_dec_pkg::*;
 #(
-    parameter int SYMS      = LL_SYMS,
-    parameter int PRIM_BITS = LL_PRIM_BITS,
-    parameter int SEC_W     = LL_SEC_W
+    parameter int SYMS = LL_SYMS
 ) (
     input logic clk,
     input logic rst_n,
@@ -92,8 +90,4 @@ module ade_dfl_dec_build_chk
 
 endmodule
 
-bind ade_dfl_dec_build ade_dfl_dec_build_chk #(
-    .SYMS     (SYMS),
-    .PRIM_BITS(PRIM_BITS),
-    .SEC_W    (SEC_W)
-) u_chk (.*);
+bind ade_dfl_dec_build ade_dfl_dec_build_chk #(.SYMS(SYMS)) u_chk (.*);

@@ -25,7 +25,8 @@ module ade_dfl_dec_loop_chk
     input logic                     loop_credit,
     input logic                     loop_busy,
     input loop_state_e              state_q,
-    input entry_t                   entry,
+    input kind_e                    entry_kind,
+    input logic        [       4:0] entry_total,
     input logic                     go,
     input logic                     trunc,
     input logic        [       4:0] loop_bits
@@ -59,11 +60,11 @@ module ade_dfl_dec_loop_chk
 
   // The tables are written by the builders, whose entries keep these rules
   a_step_sec_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) go && sec_state |-> entry.kind != K_SUB);
+  assert property (@(posedge clk) disable iff (!rst_n) go && sec_state |-> entry_kind != K_SUB);
 
   a_step_entry_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    go && (entry.kind != K_SUB) |-> entry.total != '0);
+    go && (entry_kind != K_SUB) |-> entry_total != '0);
 
   // ==========================================================================
   // Steps
@@ -101,4 +102,8 @@ module ade_dfl_dec_loop_chk
 
 endmodule
 
-bind ade_dfl_dec_loop ade_dfl_dec_loop_chk u_chk (.*);
+bind ade_dfl_dec_loop ade_dfl_dec_loop_chk u_chk (
+    .entry_kind (entry.kind),
+    .entry_total(entry.total),
+    .*
+);

@@ -32,7 +32,8 @@ module ade_dfl_dec_seq_chk
     input logic   [      15:0] stored_left_q,
     input logic   [       3:0] copy_want,
     input logic                ctl_tok_valid,
-    input token_t              ctl_tok
+    input token_e              ctl_tok_kind,
+    input logic   [       3:0] ctl_tok_count
 );
 
   // Decode control states
@@ -62,8 +63,6 @@ module ade_dfl_dec_seq_chk
 
   logic       field_state;
   logic [6:0] field_need;
-  logic [7:0] clen_wait_q;
-  logic [7:0] table_wait_q;
   logic [7:0] clen_wait;
   logic [7:0] table_wait;
   logic [7:0] drain_wait;
@@ -72,13 +71,11 @@ module ade_dfl_dec_seq_chk
       .clk         (clk),
       .rst_n       (rst_n),
       .state_q     (state_q),
-      .win_count   (win_count),
+      .win_pad     (win_count[2:0]),
       .hclen_bits_q(hclen_bits_q),
       .pkt_done    (pkt_done),
       .field_state (field_state),
       .field_need  (field_need),
-      .clen_wait_q (clen_wait_q),
-      .table_wait_q(table_wait_q),
       .clen_wait   (clen_wait),
       .table_wait  (table_wait),
       .drain_wait  (drain_wait)
@@ -165,9 +162,9 @@ module ade_dfl_dec_seq_chk
   a_copy_token :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_q == C_COPY) && !stopping && ctl_tok_valid |->
-      (ctl_tok.kind == TOK_LIT) && (ctl_tok.count >= 4'd1) && (ctl_tok.count <= copy_want) &&
-      (in_bypass || (ext_bits == {ctl_tok.count, 3'b000})) &&
-      ((state_d == C_COPY) == (stored_left_q != 16'(ctl_tok.count))));
+      (ctl_tok_kind == TOK_LIT) && (ctl_tok_count >= 4'd1) && (ctl_tok_count <= copy_want) &&
+      (in_bypass || (ext_bits == {ctl_tok_count, 3'b000})) &&
+      ((state_d == C_COPY) == (stored_left_q != 16'(ctl_tok_count))));
 
   a_copy_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,7 +174,9 @@ module ade_dfl_dec_seq_chk
 endmodule
 
 bind ade_dfl_dec_seq ade_dfl_dec_seq_chk u_chk (
-    .state_q(5'(state_q)),
-    .state_d(5'(state_d)),
+    .state_q      (5'(state_q)),
+    .state_d      (5'(state_d)),
+    .ctl_tok_kind (ctl_tok.kind),
+    .ctl_tok_count(ctl_tok.count),
     .*
 );

@@ -5,21 +5,17 @@
 // The reset that clears the counts is the design's asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 
-module ade_dfl_dec_seq_track
-  import ade_dfl_dec_pkg::*;
-(
+module ade_dfl_dec_seq_track (
     input logic clk,
     input logic rst_n,
 
-    input logic [       4:0] state_q,
-    input logic [CNT_W8-1:0] win_count,
-    input logic [       5:0] hclen_bits_q,
-    input logic              pkt_done,
+    input logic [4:0] state_q,
+    input logic [2:0] win_pad,
+    input logic [5:0] hclen_bits_q,
+    input logic       pkt_done,
 
     output logic       field_state,
     output logic [6:0] field_need,
-    output logic [7:0] clen_wait_q,
-    output logic [7:0] table_wait_q,
     output logic [7:0] clen_wait,
     output logic [7:0] table_wait,
     output logic [7:0] drain_wait
@@ -46,7 +42,7 @@ module ade_dfl_dec_seq_track
     field_state = 1'b1;
     case (state_q)
       C_HDR:    field_need = 7'd3;
-      C_STORED: field_need = 7'd32 + 7'(win_count[2:0]);
+      C_STORED: field_need = 7'd32 + 7'(win_pad);
       C_DYN:    field_need = 7'd14;
       C_CLEN:   field_need = 7'(hclen_bits_q);
       default: begin
@@ -64,6 +60,8 @@ module ade_dfl_dec_seq_track
   // the packet taken, counting the current cycle
   logic       clen_build;
   logic       table_build;
+  logic [7:0] clen_wait_q;
+  logic [7:0] table_wait_q;
   logic [7:0] drain_wait_q;
 
   assign clen_build = (state_q == C_CLEN_CODES) || (state_q == C_CLEN_FILL);
