@@ -1163,6 +1163,138 @@ about 8 bytes. Every decoder cycle consumes window bits, sends a token or
 belongs to a header whose cycles are bounded by its own bits, so no stream
 stops the decoder.
 
+8.9 Cycle bound
+---------------
+
+The decompress bound of the interface datasheet (section 7) is shown in
+parts. Each stage of the decoder has its own bound on the cycles it may spend
+per unit of work, proved by k-induction on the stage alone. The ports of its
+neighbours are free except for the rules that those neighbours keep, which the
+proof assumes. Each bound and each assumed rule is also a concurrent assertion
+of a checker (``ade_dfl_dec_loop_chk``, ``ade_dfl_dec_build_chk`` and
+``ade_dfl_dec_seq_chk``), so every simulation checks them. The stage bounds
+are listed in the following table.
+
+=============  =========================  ======================================
+Stage          Proof                      Bound
+=============  =========================  ======================================
+symbol loop    ``formal/dfl_dec_loop``    With token credit and a symbol held (32
+                                          bits, or the rest of the input), the
+                                          loop steps in every cycle. A step
+                                          consumes at least one bit, except a step
+                                          into a secondary table, whose next step
+                                          consumes. While it waits for bits, the
+                                          loop takes every beat offered.
+header fields  ``formal/dfl_dec_hdr``     BFINAL and BTYPE (3 bits), LEN and NLEN
+                                          (32 bits after the padding), HLIT, HDIST
+                                          and HCLEN (14 bits) and the code-length
+                                          code (3 x HCLEN bits) are each taken in
+                                          the first cycle in which the window
+                                          holds them, and the window takes beats
+                                          until then. START and END wait only for
+                                          token credit. A fixed block header and
+                                          the start of the codes pass take one
+                                          cycle each.
+code lengths   ``formal/dfl_dec_hdr``     A repeat symbol holds the loop for two
+                                          cycles after its step, and the loop then
+                                          restarts or the header ends.
+table build    ``formal/dfl_dec_build``   The codes pass ends 16 cycles after its
+                                          start, and a fill of n symbols within
+                                          ceil(n/2) + 2 cycles. The code-length
+                                          code is built within 29 cycles of its
+                                          bits, and the tables within 164 cycles
+                                          of the last length or of a fixed block
+                                          header. A fill left running by a stop
+                                          holds the drain for at most 147 cycles.
+stored copy    ``formal/dfl_dec_stored``  Every cycle sends 1 to 8 stored bytes,
+                                          from the window or as a whole beat, or
+                                          waits for token credit, or lets a beat
+                                          join a window that holds less than a
+                                          byte. The block ends with its last byte.
+=============  =========================  ======================================
+
+The rules assumed of the neighbours are these. The decode control consumes
+only held bits, only while the loop is idle, and starts the loop only when it
+is idle. A beat holds 1 to 8 bytes, and none follows the end of the usable
+input. The builders start a fill only after the codes pass and never load or
+write lengths during a fill, and the control proofs take the builder timing
+that ``formal/dfl_dec_build`` proves. Because the decode tables have no reset,
+the loop proof assumes that the entry read by a step keeps the rules of the
+written entries (a secondary entry is never SUB, and every other entry
+consumes at least one bit). The builder proof shows that every written entry
+keeps them, and ``a_step_sec_entry`` and ``a_step_entry_bits`` check the
+entries read in simulation.
+
+The proofs are listed in the following table, with their depth and their run
+time on one core (``formal/run.sh`` with ``FORMAL_JOBS=1``). The cover tasks
+show, among others, a code-length build that takes its bound of 29 cycles
+and a step out of a secondary table.
+
+============================  =====  =====  =======
+Task                          Mode   Depth  Time, s
+============================  =====  =====  =======
+dfl_dec_loop/loop:prove       prove  2           32
+dfl_dec_loop/loop:cover       cover  4          200
+dfl_dec_hdr/hdr:prove         prove  2            2
+dfl_dec_hdr/hdr:cover         cover  35         145
+dfl_dec_build/build:litlen    prove  2            8
+dfl_dec_build/build:dist      prove  2            1
+dfl_dec_build/build:control   prove  2            2
+dfl_dec_stored/stored:prove   prove  2            2
+============================  =====  =====  =======
+
+With the input offered in every cycle and the output ready, every decoder
+cycle of a job falls in one of the classes of the following table, which
+gives the term of the datasheet bound that pays for it. The latency of the
+input stage (section 8.8) and the figures of the copy engine (section 9.5)
+hold by construction and are not proved.
+
+====================  =================================  ======================
+Cycles                At most                            Term
+====================  =================================  ======================
+consumed bits         one per input bit (header field,   128 x ``job_in_len``
+                      loop step, stored token)
+secondary steps       one per code longer than the       128 x ``job_in_len``
+                      primary index (10 bits or more)
+repeat holds          two per repeat symbol (3 bits or   128 x ``job_in_len``
+                      more)
+block ends            one per block (4 bits or more)     128 x ``job_in_len``
+code-length build     29 per dynamic header              128 x ``job_in_len``
+table build           164 per dynamic header, and 164    128 x ``job_in_len``,
+                      for a fixed block whose tables     and 1,024 for the
+                      are not kept                       first of a job
+header that fails     one per job                        1,024
+input waits           2 from the first beat to the       the input beats and
+                      window, then one per beat that     1,024
+                      joins the window in a stored
+                      block
+token credit waits    ceil(L/8) per match of L bytes,    2 x OUT_BYTES and
+                      one per token without bytes        1,024
+                      (START, END and the tokens
+                      dropped after an error)
+job start and end     START, trailing check, END,        1,024
+                      drain and done, then the copy
+                      engine's flush (5 cycles and a
+                      beat), its done (2) and the push
+====================  =================================  ======================
+
+Fixed tables are kept until a dynamic header loads the builders, so a fixed
+block rebuilds them only as the first fixed block of a job or as the first
+after a dynamic header. A valid dynamic block holds at least 46 bits (the 29
+bits of its fields and the code-length code at HCLEN 4, two repeat symbols
+of 8 bits for the 258 lengths at least, and end of block), so the builds
+after it cost at most (29 + 2 x 164) / 46, below 8 cycles per bit. With the
+other classes, a job spends at most 10 decoder cycles per input bit (80 per
+byte), against the 128 per byte of the datasheet. Beyond the copy engine's
+share, the cycles left are constant per job and fit the 1,024.
+
+The heaviest stream found (``dfl_dec_cycle_bound``) repeats a short dynamic
+block that the decoder accepts (HLIT 257, HDIST 1, HCLEN 18 and only end of
+block coded, 90 bits) and an empty fixed block (10 bits). A pair takes
+359 cycles, 96 % of the 374 cycles of its stage bounds, and 64 pairs reach
+22 % of the datasheet bound. No stream can come close to the datasheet bound,
+because the per-bit sum above leaves more than a third of it unused.
+
 9 Copy Engine
 =============
 

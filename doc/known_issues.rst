@@ -196,16 +196,23 @@ following table.
        targets took the block as a parameter and after ade_ctl took the
        shared register port and completion queue. ade_ctl was shown equal to
        its released logic by ``make equiv-rtl`` at both builds.
-   * - Decoder cycle bound not proved
+   * - Decoder cycle bound proved in parts
      - The bound of the interface datasheet section 7 for a decompress job
-       is not proved. Bounded runs of the whole decoder reached about 13
-       steps in 5 minutes, far from the 1,024 cycles of the bound, so no
-       proof is in ``make formal``. ``a_cycle_bound`` in ade_dfl_dec_chk
-       checks in every simulation that the decoder's own cycles of a job
-       stay within 1,024 + 128 x ``job_in_len`` + the input beats, leaving
-       out cycles without offered input and cycles in which a token waits
-       for the copy engine, so the copy engine's share (2 x OUT_BYTES) is
-       not checked.
+       rests on stage bounds proved by k-induction at depth 2
+       (``formal/dfl_dec_loop``, ``dfl_dec_hdr``, ``dfl_dec_build`` and
+       ``dfl_dec_stored``), composed by hand in microarchitecture section
+       8.9. No tool checks the composition. The input stage's latency and
+       the copy engine's share rest on their construction and on
+       ``a_cycle_bound`` in ade_dfl_top_chk, which checks the whole bound
+       with 2 x OUT_BYTES in every simulation, leaving out cycles in which
+       the input is not offered or the output not taken and cycles of a
+       job with an earlier one in flight. The tables have no reset, so the
+       loop proof assumes that the entry read by a step keeps the builders'
+       write rules, and only simulation checks it (``a_step_sec_entry`` and
+       ``a_step_entry_bits``). The heaviest stream found
+       reaches 22 % of the bound and 96 % of the sum of its stage bounds
+       (``dfl_dec_cycle_bound``). The induction helpers on the lengths
+       position and on the builders' counters have no simulation twin.
    * - Copy engine proof at a reduced window
      - ``formal/dfl_copy`` proves the output limit and the history reads
        with a 64-byte history (``INF_WINDOW_LOG`` 6), so that short jobs
