@@ -293,15 +293,17 @@ module ade_mec_ctl_chk
   a_req_codes :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_ctl_err_valid |->
-      req_ctl_err.code inside {ERR_DATA_MAC, ERR_COUNTER, ERR_MEM_READ, ERR_MEM_WRITE});
+      req_ctl_err.code inside {ERR_DATA_MAC, ERR_NODE_MAC, ERR_COUNTER, ERR_MEM_READ,
+          ERR_MEM_WRITE});
 
   a_tree_codes :
   assert property (@(posedge clk) disable iff (!rst_n)
     tree_ctl_err_valid |->
-      tree_ctl_err.code inside {ERR_NODE_MAC, ERR_PARENT, ERR_MEM_READ, ERR_MEM_WRITE});
+      tree_ctl_err.code inside {ERR_PARENT, ERR_MEM_WRITE});
 
   // Line errors carry a line index, node errors a node index and level, and
-  // STATE carries no index
+  // STATE carries no index. A failed walk reaches the request unit, which
+  // reports NODE_MAC and node MEM_READ once per request.
   a_host_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     host_ctl_err_valid |-> !host_ctl_err.node && (host_ctl_err.level == '0) &&
@@ -309,7 +311,10 @@ module ade_mec_ctl_chk
 
   a_req_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_ctl_err_valid |-> !req_ctl_err.node && (req_ctl_err.level == '0));
+    req_ctl_err_valid |-> req_ctl_err.node ?
+      ((req_ctl_err.code inside {ERR_NODE_MAC, ERR_MEM_READ}) &&
+       (req_ctl_err.level < LEVEL_W'(MAX_LEVELS))) :
+      (req_ctl_err.level == '0));
 
   a_tree_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -242,9 +242,10 @@ module ade_mec_xts_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_xts_rk_write_valid |-> !ctl_zeroize && !clear_q);
 
+  // A zeroize clears the key size while the stages drop their blocks
   a_key_size_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fwd_busy_q != '0 || inv_busy_q != '0) |-> $stable(
+    (fwd_busy_q != '0 || inv_busy_q != '0) && !ctl_zeroize |-> $stable(
       ctl_xts_key_256
   ));
 
