@@ -191,11 +191,6 @@ following table.
        at the default build one at a time by the same command
        (``doc/physical.rst`` section 8.4). The gate-level checks ran at the
        min build only.
-   * - Record engine layout not rerun
-     - The record engine's ``make pnr`` was not rerun after the layout
-       targets took the block as a parameter and after ade_ctl took the
-       shared register port and completion queue. ade_ctl was shown equal to
-       its released logic by ``make equiv-rtl`` at both builds.
    * - Decoder cycle bound not proved
      - The bound of the interface datasheet section 7 for a decompress job
        is not proved. Bounded runs of the whole decoder reached about 13

@@ -110,13 +110,13 @@ extracted parasitics. Every total negative slack is zero.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_ctl     16,540       0     2,333   17,038    0     314.7     73.0     915.1     23.6  pass
-ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass
-ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass
-ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass
-ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass
-ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass
-ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass
+ade_ctl     16,714       0     2,342   17,190    0     250.5     74.7     928.5     24.1  pass, 35 s
+ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass, 42 s
+ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass, 116 s
+ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass, 166 s
+ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass, 77 s
+ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass, 343 s
+ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass, 127 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset recovery and removal slacks of each unit are listed in the
@@ -126,7 +126,7 @@ to an asynchronous pin of a register.
 =========  ===========  ==========  ===========  ==========
 Unit       WC recovery  WC removal  BC recovery  BC removal
 =========  ===========  ==========  ===========  ==========
-ade_ctl        1,125.7       120.3      1,374.9        99.4
+ade_ctl        1,151.4       118.9      1,397.1       100.8
 ade_obuf       1,163.2       169.0      1,387.7       127.2
 ade_ghash      1,064.8       151.1      1,345.6       117.9
 ade_pack       1,242.8        90.8      1,434.4        83.1
@@ -135,11 +135,19 @@ ade_lz4c         788.9        65.1      1,216.6        61.9
 ade_aes          840.3        75.8      1,220.5        84.1
 =========  ===========  ==========  ===========  ==========
 
-Every figure of both tables was measured by one call of the whole ``make
-pnr`` for release 1.0, with the settings of section 2, three units at a
-time and two threads for each tool (``PNR_JOBS=3``, ``PNR_THREADS=2``). The
-call took 15 minutes with the gate-level checks of section 5. All seven units
-pass.
+Every figure of both tables was measured by one call of ``make pnr
+BLOCK=cte``, with the settings of section 2, three units at a time and one
+thread for each tool (``PNR_JOBS=3``, ``PNR_THREADS=1``). In that RTL
+``ade_ctl`` uses the shared register port and completion queue
+(``rtl/common/ade_axil_port.sv``, ``rtl/common/ade_cplq.sv``), and the
+S-box, MixColumns and GHASH multiplier lie in ``rtl/common``. The seven
+units took 48 minutes and the call 52 minutes with the gate-level checks of
+section 5, on a machine shared with other runs. All seven units pass. The
+time of each equivalence check is its wall time as eqcheck reports it.
+
+Only the ``ade_ctl`` row differs from release 1.0, where the unit had
+16,540 cells and a worst setup slack of 314.7 ps at the slow corner. The
+other six rows are the same as in release 1.0 to the last digit.
 
 3.1 Pin Access of fakeregfile_128x64
 ------------------------------------
@@ -170,7 +178,7 @@ second hold repair after the clock tree raised the buffer budget to 60 %.
 =========  ===============  ============  ============
 Unit       After synthesis  Hold, before  Hold, now
 =========  ===============  ============  ============
-ade_ctl             13,548         8,090           802
+ade_ctl             13,675         8,090           909
 ade_obuf             9,910         7,063           920
 ade_ghash           46,414         8,997           857
 ade_pack            33,242        31,262         4,484
@@ -181,10 +189,12 @@ ade_aes            157,568        53,345         9,660
 
 Hold buffers now add 1.8 % to 13.5 % to the cells of each unit, and the
 second repair is no longer used. Before the repair after the clock tree, the
-worst hold slack of each unit lay between -8.7 ps (``ade_obuf``, at a
-macro data pin) and +10.6 ps (``ade_ctl``), so nearly all of the buffers
-that remain close the 25 ps hold margin of section 2. The figures come from
-the same ``make pnr`` runs as section 3.
+worst hold slack of each unit lay between -9.9 ps (``ade_lz4c``, at a
+macro data pin) and +9.4 ps (``ade_lz4d``), so nearly all of the buffers
+that remain close the 25 ps hold margin of section 2. The figures of the
+last column come from the ``make pnr`` call of section 3. The ``ade_ctl``
+row before is that of its release 1.0 RTL, with 13,548 cells after
+synthesis.
 
 4 Unknown Values in the Equivalence Check
 =========================================
@@ -218,8 +228,10 @@ ade_lz4c   Default arms     pass        pass
 ade_aes    Default arms     pass        pass
 =========  ===============  ==========  =========
 
-In ``ade_lz4d`` every default arm sits behind a multiplexer whose select
-implies one of its branches, so none of these values is reached.
+The ``ade_ctl`` row comes from the routed netlist of the ``make pnr
+BLOCK=cte`` call of section 3, in the same way, and the free form passed in
+34 s. In ``ade_lz4d`` every default arm sits behind a multiplexer whose
+select implies one of its branches, so none of these values is reached.
 
 The reference of ``ade_pack`` is free of x for three reasons. A flop FIFO
 (``rtl/common/ade_fifo.sv``) whose depth is not a power of two reads zero at
@@ -244,10 +256,10 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (404,890 cells with
-macros, 73,159 of them registers) and simulated without delays, with the cell models of the PDK and the
-macro models of ``rtl/common/macros``. The results are listed in the
-following table.
+The top level is synthesized whole from the min build (406,532 cells with
+macros, 73,159 of them registers) and simulated without delays, with the
+cell models of the PDK and the macro models of ``rtl/common/macros``. The
+results are listed in the following table.
 
 ======================================  ==========================================  ========
 Check                                   Method                                      Result
@@ -261,7 +273,9 @@ The reset check starts every register and macro word as unknown, holds
 ``valid`` and ``ready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq``) to
 be known in each of the 64 cycles after release. The same testbench without
 the reset sees all 12 unknown, so the check does not pass by default. Both
-checks ran in the release call of ``make pnr`` of section 3.
+checks ran in the ``make pnr BLOCK=cte`` call of section 3. In the test the
+netlist took 15 packets in 1,649 cycles and gave 15 completions (14 OK and
+one LENGTH), and the testbench found no error.
 
 6 Default Build
 ===============
@@ -294,8 +308,8 @@ Every signal net is routed.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass
-ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass
+ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass, 15 s
+ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass, 80 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks, the size after synthesis (macros included), the hold
@@ -309,20 +323,20 @@ ade_obuf       1,241.1       163.4      1,426.8       116.1           10,719    
 ade_lz4c         758.2       241.7      1,198.4       158.5           53,262         2,786  380 x 380
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure was measured by ``make pnr-default`` for release 1.0, with the
-constraints of section 2.1. The ``ade_obuf`` row comes from one call of the
-whole target (``PNR_THREADS=3``, 15 minutes with synthesis and the
-equivalence checks). The ``ade_lz4c`` row comes from ``make pnr-default
-UNIT=ade_lz4c`` (``PNR_THREADS=2``, 9 minutes), run again after the
-compressor's intake began to clear the IV of a zeroized context. Both units
-pass. A first call with the earlier constraints of section 3.2 also passed,
-with 10,706 and 28,966 hold buffers.
+Every figure was measured by one call of ``make pnr-default BLOCK=cte`` on
+the RTL of section 3, with the constraints of section 2.1 and three threads
+for each tool (``PNR_THREADS=3``). The call took 17 minutes with synthesis
+and the equivalence checks, and both units pass. The figures are the same as
+those of release 1.0, where ``ade_lz4c`` was run again alone after the
+compressor's intake began to clear the IV of a zeroized context. A first
+call with the earlier constraints of section 3.2 also passed, with 10,706
+and 28,966 hold buffers.
 
 As at the min build, the reference of each unit names an x from default
 arms, so the target checks it with x as a don't-care (section 4). The
-stronger form with free x was also run on the same routed netlists, from the
-job files of that run with only that setting changed, and proved both units
-equal (7 s for ``ade_obuf`` and 65 s for ``ade_lz4c``).
+stronger form with free x was also run on the routed netlists of the same
+call, from its job files with only that setting changed, and proved
+``ade_obuf`` equal in 13 s and ``ade_lz4c`` in 113 s.
 
 6.1 Timing of the Compressor
 ----------------------------
