@@ -175,21 +175,13 @@ following table.
 
    * - Point
      - Reason
-   * - Equivalence of two routed units
-     - The equivalence check of the routed netlists of ade_dfl_enc and
-       ade_dfl_dec gave no answer within its budget of 1,800 s (exit 2), so
-       ``make pnr BLOCK=dfl`` fails (``doc/physical.rst`` section 8.1). For
-       ade_dfl_enc all 33,082 compare points stayed open, and checks of its
-       netlist before layout ended the same way, while its bit packer alone
-       was proved equal in 57 s. For ade_dfl_dec 167 points stayed open. The
-       free-x form was not run for these two units.
    * - Layout not run at full size
      - The DEFLATE block was not laid out whole at either build, and
        ade_dfl_ctl, ade_dfl_tree, ade_dfl_enc and ade_dfl_dec were not laid
        out at the default build. ``make pnr-default BLOCK=dfl`` was not run
        as one call: ade_dfl_match, ade_dfl_blk and ade_dfl_copy were laid out
        at the default build one at a time by the same command
-       (``doc/physical.rst`` section 8.4). The gate-level checks ran at the
+       (``doc/physical.rst`` section 8.5). The gate-level checks ran at the
        min build only.
    * - Decoder cycle bound not proved
      - The bound of the interface datasheet section 7 for a decompress job
@@ -286,8 +278,8 @@ following table.
        102-cycle profiles was not computed. The budget assertion checks every
        simulated block.
    * - Unit size
-     - ade_dfl_enc (145,520 cells after synthesis at the min build, with
-       about 27,000 table flops), ade_dfl_dec (108,244) and ade_dfl_tree
+     - ade_dfl_enc (142,661 cells after synthesis at the min build, with
+       about 27,000 table flops), ade_dfl_dec (113,783) and ade_dfl_tree
        (82,456) are above the 40,000 cells up to which a block is laid out
        whole, so each is laid out alone as one unit.
    * - Timed register tests without a planted fault

@@ -143,7 +143,7 @@ thread for each tool (``PNR_JOBS=3``, ``PNR_THREADS=1``). In that RTL
 S-box, MixColumns and GHASH multiplier lie in ``rtl/common``. The seven
 units took 48 minutes and the call 52 minutes with the gate-level checks of
 section 5, on a machine shared with other runs. All seven units pass. The
-time of each equivalence check is its wall time as eqcheck reports it.
+time of each equivalence check is the wall time that the checker reports.
 
 Only the ``ade_ctl`` row differs from release 1.0, where the unit had
 16,540 cells and a worst setup slack of 314.7 ps at the slow corner. The
@@ -381,8 +381,9 @@ unit, with the configuration of section 2 and the constraints of section 2.1.
 Its top at the min build is 429,176 cells after synthesis, so each of its
 seven units is synthesized alone from the min build
 (``rtl/build_dfl_min.f``: a 1,024-entry hash table, 4 KiB blocks and 4 KiB
-histories in both directions) and taken through the router. A unit passes on
-the terms of section 1.
+histories in both directions) and taken through the router. The encoder and
+the decoder keep the borders of their parts in synthesis, for the checks of
+section 8.2. A unit passes on the terms of section 1.
 
 ``make pnr`` lays out both blocks, and ``BLOCK`` limits it to one of them
 (``make pnr BLOCK=dfl``). The DEFLATE results go to ``build/pnr/dfl``, and
@@ -394,18 +395,19 @@ block start first, so that the short ones fill in behind them.
 -----------
 
 The figures of each unit are listed in the following table, in the form of
-section 3.
+section 3. The equivalence time of ``ade_dfl_enc`` and ``ade_dfl_dec`` is
+the sum of their checks by parts (section 8.2).
 
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit             Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass
-ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass
-ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass
-ade_dfl_tree    91,902       0    12,985   96,283    0     387.5     74.4   1,142.7     23.8  pass
-ade_dfl_enc    161,390       0    21,966  160,295    0     801.6     62.7   1,241.4     23.3  exit 2
-ade_dfl_dec    127,207       0    18,416  126,495    0     574.0     71.1   1,249.8     23.3  exit 2
-ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass
+ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass, 30 s
+ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass, 64 s
+ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass, 68 s
+ade_dfl_tree    91,902       0    12,985   96,283    0     387.5     74.4   1,142.7     23.8  pass, 150 s
+ade_dfl_enc    158,382       0    21,614  157,831    0     817.7     62.2   1,241.2     20.1  pass, 1,928 s
+ade_dfl_dec    122,739       0    17,991  122,011    0     522.7     59.9   1,173.9     24.4  pass, 797 s
+ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass, 12 s
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks in ps, the cells after synthesis (macros included), the hold
@@ -419,40 +421,106 @@ ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620
 ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
 ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
 ade_dfl_tree         856.0       150.0      1,244.1       110.8           82,456           921  179 x 179
-ade_dfl_enc        1,284.3        62.7      1,458.3        67.7          145,520         7,806  231 x 231
-ade_dfl_dec        1,015.2       165.4      1,326.3       116.2          108,244        10,991  209 x 209
+ade_dfl_enc        1,248.4        62.2      1,447.2        68.2          142,661         7,643  229 x 229
+ade_dfl_dec        1,011.5       213.9      1,329.0       140.2          113,783           582  211 x 211
 ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
 Every figure of both tables was measured by one call of ``make pnr
-BLOCK=dfl`` on the RTL for release 1.0, two units at a time and two threads
-for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``). The seven units took
-70 minutes, of which ``ade_dfl_enc`` and ``ade_dfl_dec`` spent 30 minutes each
-in the equivalence check. ``ade_dfl_enc`` took 22 minutes from synthesis to
-the routed layout.
+BLOCK=dfl``, three units at a time and one thread for each tool
+(``PNR_JOBS=3``, ``PNR_THREADS=1``), on a machine shared with other runs.
+The seven units took 33 minutes and the call 37 minutes with the gate-level
+checks of section 8.4. Every unit is routed with
+no unrouted net and no violation, no slack is negative at either corner and
+every equivalence check passes, so all seven units pass, and so does the
+call.
 
-Every unit is routed with no unrouted net and no violation, and no slack is
-negative at either corner. ``ade_dfl_enc`` and ``ade_dfl_dec`` do not pass,
-because the equivalence check of each ended without an answer when its
-budget of 1,800 s ran out (exit 2). For ``ade_dfl_enc`` all 33,082 compare
-points were left open. A check of its netlist from synthesis, before layout,
-ended the same way after 900 s, and a check with the registers paired one to
-one after 600 s, so the layout is not the cause. Its bit packer
-(``ade_dfl_enc_pack``), synthesized and checked alone, was proved equal in
-57 s. For ``ade_dfl_dec`` 167 compare points were left open, and 4 with the
-hints of synthesis.
+The rows of the five other units are the same as in release 1.0.
+``ade_dfl_enc`` and ``ade_dfl_dec`` are now synthesized with the borders of
+their parts kept (section 8.2), so nothing is optimized across them. The
+decoder grows from 108,244 to 113,783 cells after synthesis, while its hold
+buffers fall from 10,991 to 582 and its worst setup slack at the slow corner
+from 574.0 ps to 522.7 ps. The encoder falls from 145,520 to 142,661 cells
+after synthesis and from 7,806 to 7,643 hold buffers, and its worst setup
+slack at the slow corner rises from 801.6 ps to 817.7 ps.
 
-8.2 Unknown Values in the Equivalence Check
+8.2 Equivalence by Parts
+------------------------
+
+In release 1.0 the check of the whole routed netlist gave no answer within
+1,800 s for ``ade_dfl_enc`` and ``ade_dfl_dec``. For the encoder all 33,082
+compare points stayed open, and a check of its netlist before layout ended
+the same way, while its bit packer alone was proved in 57 s. Both units are
+therefore checked by parts, which ``pnr/parts.txt`` lists. Synthesis keeps
+the ports of each part, so that no logic moves across them, and leaves out
+the rewrites that are hardest to prove without the hints that synthesis
+writes, because those hints describe the unit flat and do not guide the
+check of one part. The routed netlist is then covered by three kinds of
+check:
+
+- the top module of the unit against its RTL, with every part a black box
+  compared at its pins,
+- each part module of the synthesized netlist against the RTL of that part,
+  with the parameters of its instance,
+- the routed netlist against the synthesized one, which differ only in
+  buffers, sizes and hold cells.
+
+The first two run beside the layout. Each check has a budget of 3,600 s,
+and the unit passes only when all of them pass. ``tools/README.rst``
+describes the steps. The checks of the call of section 8.1 are listed in the
+following table, with the cells of each module after synthesis, the form in
+which x of the reference is taken (section 8.3) and the wall time in s.
+
+=============  ==================================  =======  ==========  ======  ======
+Unit           Check                                 Cells  x           Result  Time s
+=============  ==================================  =======  ==========  ======  ======
+ade_dfl_enc    Top, parts as black boxes            11,903  Don't-care  pass        14
+ade_dfl_enc    ``ade_dfl_enc_gen``                   3,455  Don't-care  pass         2
+ade_dfl_enc    ``ade_dfl_enc_sym``                 124,230  Free        pass     1,889
+ade_dfl_enc    ``ade_dfl_enc_pack``                  3,073  Don't-care  pass         5
+ade_dfl_enc    Routed against synthesized                   Free        pass        18
+ade_dfl_dec    Top, parts as black boxes                 2  Free        pass         4
+ade_dfl_dec    ``ade_dfl_dec_in``                      785  Free        pass         3
+ade_dfl_dec    ``ade_dfl_dec_loop``                 90,585  Don't-care  pass       740
+ade_dfl_dec    ``ade_dfl_dec_build``, literals      11,143  Free        pass         8
+ade_dfl_dec    ``ade_dfl_dec_build``, distances      5,598  Free        pass         5
+ade_dfl_dec    ``ade_dfl_dec_tok``                   2,464  Free        pass         5
+ade_dfl_dec    ``ade_dfl_dec_lens``                  2,308  Free        pass        13
+ade_dfl_dec    ``ade_dfl_dec_seq``                     898  Free        pass         3
+ade_dfl_dec    Routed against synthesized                   Free        pass        16
+=============  ==================================  =======  ==========  ======  ======
+
+The top of the encoder holds the FIFOs between its parts, and that of the
+decoder holds its wiring and two cells. The two instances of ``ade_dfl_dec_build`` (288
+literal and length symbols and 32 distance symbols) are two variants of the
+module, each checked with its own parameters.
+
+Before the hardest rewrites were left out, the same parts were checked on a
+netlist synthesized with the borders kept and every rewrite allowed. All
+passed but two, which ended without an answer after 900 s:
+``ade_dfl_dec_loop`` with 166 compare points open, the first of them at its
+128-bit window register (``win_q``), and ``ade_dfl_enc_sym`` with 124 open,
+the first at the literal lengths of its third stage (``s3_lit_len_q``). Hints from a
+synthesis of either part alone, whose netlist differs from the part in the
+unit, left more points open (23,022 and 27,935 after 1,200 s).
+With the rewrites left out, ``ade_dfl_dec_loop`` was proved in 879 s and
+``ade_dfl_enc_sym`` in 1,259 s with two threads, on the same netlists as
+``make pnr`` synthesizes.
+
+8.3 Unknown Values in the Equivalence Check
 -------------------------------------------
 
-As in section 4, synthesis lists every x of each reference. The reference
-of ``ade_dfl_blk`` and that of ``ade_dfl_copy`` name none, so the target
-checks them with free x. Each other reference names x from default arms, and
-that of ``ade_dfl_dec`` also from a read past the end of its secondary
-length table (``u_loop.ll_sec_q``), so the target checks these with x as a
-don't-care. The free form was also run on the routed netlists of section 8.1,
-from the job file of each run with only that setting changed. The results are
-listed in the following table.
+As in section 4, synthesis lists every x of each reference, and a check
+whose reference names an x takes it as a don't-care. The references of
+``ade_dfl_blk`` and ``ade_dfl_copy`` name none. Each other reference of a
+whole unit names x from default arms. Of the references by parts, the top
+of ``ade_dfl_enc``, its operation generator and its bit packer name x from
+default arms, and the
+symbol loop of ``ade_dfl_dec`` from a read past the end of an array, which
+the reference of release 1.0 placed at its secondary length table
+(``u_loop.ll_sec_q``). The free form was also run on the netlists of
+section 8.1, from the job file of each such check with only that setting
+changed. The results are listed in the following table.
 
 =============  ====================  ==========  =========
 Unit           Origin of the x       Don't-care  Free x
@@ -461,12 +529,18 @@ ade_dfl_ctl    Default arms          pass        pass
 ade_dfl_match  Default arms          pass        pass
 ade_dfl_blk    None                  not run     pass
 ade_dfl_tree   Default arms          pass        pass
-ade_dfl_enc    Default arms          no answer   not run
-ade_dfl_dec    Default arms, array   no answer   not run
+ade_dfl_enc    Default arms          pass        pass
+ade_dfl_dec    Array                 pass        pass
 ade_dfl_copy   None                  not run     pass
 =============  ====================  ==========  =========
 
-8.3 Gate-Level Checks
+For ``ade_dfl_enc`` and ``ade_dfl_dec`` the columns give the result of all
+their checks by parts, each in that form. The checks that ``make pnr``
+already runs with free x needed no second run. In the free form the symbol loop of
+the decoder was proved in 429 s, and the top, the operation generator and
+the bit packer of the encoder in 10 s together.
+
+8.4 Gate-Level Checks
 ---------------------
 
 The DEFLATE top is synthesized whole from the min build (429,176 cells
@@ -493,11 +567,10 @@ then requires the 11 control outputs (every ``valid`` and ``ready``,
 64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
 the same testbench saw the outputs unknown in all 64 cycles.
 
-Both checks ran in the call of section 8.1, which took 73 minutes with them
-and failed as a whole on the equivalence checks of ``ade_dfl_enc`` and
-``ade_dfl_dec``.
+Both checks ran in the call of section 8.1, and the top synthesized there
+had the same size as in release 1.0. They took 4 minutes of the call.
 
-8.4 Default Build
+8.5 Default Build
 -----------------
 
 At the min build the block stores and histories are a few register files, so
@@ -554,7 +627,7 @@ thread (``PNR_THREADS=1``), on the RTL of section 8.1. ``ade_dfl_blk`` took
 comes from ``make pnr-default BLOCK=dfl UNIT=ade_dfl_match`` with three
 threads on the same RTL, and took 8 minutes.
 
-8.5 Not Run
+8.6 Not Run
 -----------
 
 The following were not run for the DEFLATE engine.
@@ -562,7 +635,7 @@ The following were not run for the DEFLATE engine.
 - A layout of the whole block at either build, or of ``ade_dfl_ctl``,
   ``ade_dfl_tree``, ``ade_dfl_enc`` and ``ade_dfl_dec`` at the default
   build.
-- The free form of the equivalence check for ``ade_dfl_enc`` and
-  ``ade_dfl_dec``, whose checks with x as a don't-care gave no answer.
-- The gate-level checks of section 8.3 at the default build.
+- A check of the whole routed netlist of ``ade_dfl_enc`` or
+  ``ade_dfl_dec`` against its RTL in one job, which section 8.2 replaces.
+- The gate-level checks of section 8.4 at the default build.
 - A design rule check of the GDS outside the router, and LVS.
