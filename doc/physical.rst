@@ -22,8 +22,9 @@ skips them. The results go to ``build/pnr`` (``PNR_DIR``).
 A unit passes when every signal net is routed, the router leaves no design
 rule violation, no setup, hold, reset recovery or reset removal slack is
 negative at either corner, and the equivalence check proves the routed
-netlist equal to the RTL. A slack that the results do not hold counts as a
-failure. The target fails when any unit does not pass.
+netlist equal to the RTL, in one check or, for the units of
+``pnr/parts.txt``, by parts (section 8.2). A slack that the results do not
+hold counts as a failure. The target fails when any unit does not pass.
 
 2 Settings
 ==========
