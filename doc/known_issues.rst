@@ -175,27 +175,14 @@ following table.
 
    * - Point
      - Reason
-   * - Equivalence of two routed units
-     - The equivalence check of the routed netlists of ade_dfl_enc and
-       ade_dfl_dec gave no answer within its budget of 1,800 s (exit 2), so
-       ``make pnr BLOCK=dfl`` fails (``doc/physical.rst`` section 8.1). For
-       ade_dfl_enc all 33,082 compare points stayed open, and checks of its
-       netlist before layout ended the same way, while its bit packer alone
-       was proved equal in 57 s. For ade_dfl_dec 167 points stayed open. The
-       free-x form was not run for these two units.
    * - Layout not run at full size
      - The DEFLATE block was not laid out whole at either build, and
        ade_dfl_ctl, ade_dfl_tree, ade_dfl_enc and ade_dfl_dec were not laid
        out at the default build. ``make pnr-default BLOCK=dfl`` was not run
        as one call: ade_dfl_match, ade_dfl_blk and ade_dfl_copy were laid out
        at the default build one at a time by the same command
-       (``doc/physical.rst`` section 8.4). The gate-level checks ran at the
+       (``doc/physical.rst`` section 8.5). The gate-level checks ran at the
        min build only.
-   * - Record engine layout not rerun
-     - The record engine's ``make pnr`` was not rerun after the layout
-       targets took the block as a parameter and after ade_ctl took the
-       shared register port and completion queue. ade_ctl was shown equal to
-       its released logic by ``make equiv-rtl`` at both builds.
    * - Decoder cycle bound proved in parts
      - The bound of the interface datasheet section 7 for a decompress job
        rests on stage bounds proved by k-induction at depth 2
@@ -305,8 +292,8 @@ following table.
        cycles (``make -C dv/dfl/unit/tree test``). The budget assertion
        checks every simulated block.
    * - Unit size
-     - ade_dfl_enc (145,520 cells after synthesis at the min build, with
-       about 27,000 table flops), ade_dfl_dec (108,244) and ade_dfl_tree
+     - ade_dfl_enc (142,661 cells after synthesis at the min build, with
+       about 27,000 table flops), ade_dfl_dec (113,783) and ade_dfl_tree
        (85,222) are above the 40,000 cells up to which a block is laid out
        whole, so each is laid out alone as one unit.
    * - Timed register tests without a planted fault

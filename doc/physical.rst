@@ -22,8 +22,9 @@ skips them. The results go to ``build/pnr`` (``PNR_DIR``).
 A unit passes when every signal net is routed, the router leaves no design
 rule violation, no setup, hold, reset recovery or reset removal slack is
 negative at either corner, and the equivalence check proves the routed
-netlist equal to the RTL. A slack that the results do not hold counts as a
-failure. The target fails when any unit does not pass.
+netlist equal to the RTL, in one check or, for the units of
+``pnr/parts.txt``, by parts (section 8.2). A slack that the results do not
+hold counts as a failure. The target fails when any unit does not pass.
 
 2 Settings
 ==========
@@ -110,13 +111,13 @@ extracted parasitics. Every total negative slack is zero.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_ctl     16,540       0     2,333   17,038    0     314.7     73.0     915.1     23.6  pass
-ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass
-ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass
-ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass
-ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass
-ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass
-ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass
+ade_ctl     16,714       0     2,342   17,190    0     250.5     74.7     928.5     24.1  pass, 35 s
+ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass, 42 s
+ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass, 116 s
+ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass, 166 s
+ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass, 77 s
+ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass, 343 s
+ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass, 127 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset recovery and removal slacks of each unit are listed in the
@@ -126,7 +127,7 @@ to an asynchronous pin of a register.
 =========  ===========  ==========  ===========  ==========
 Unit       WC recovery  WC removal  BC recovery  BC removal
 =========  ===========  ==========  ===========  ==========
-ade_ctl        1,125.7       120.3      1,374.9        99.4
+ade_ctl        1,151.4       118.9      1,397.1       100.8
 ade_obuf       1,163.2       169.0      1,387.7       127.2
 ade_ghash      1,064.8       151.1      1,345.6       117.9
 ade_pack       1,242.8        90.8      1,434.4        83.1
@@ -135,11 +136,19 @@ ade_lz4c         788.9        65.1      1,216.6        61.9
 ade_aes          840.3        75.8      1,220.5        84.1
 =========  ===========  ==========  ===========  ==========
 
-Every figure of both tables was measured by one call of the whole ``make
-pnr`` for release 1.0, with the settings of section 2, three units at a
-time and two threads for each tool (``PNR_JOBS=3``, ``PNR_THREADS=2``). The
-call took 15 minutes with the gate-level checks of section 5. All seven units
-pass.
+Every figure of both tables was measured by one call of ``make pnr
+BLOCK=cte``, with the settings of section 2, three units at a time and one
+thread for each tool (``PNR_JOBS=3``, ``PNR_THREADS=1``). In that RTL
+``ade_ctl`` uses the shared register port and completion queue
+(``rtl/common/ade_axil_port.sv``, ``rtl/common/ade_cplq.sv``), and the
+S-box, MixColumns and GHASH multiplier lie in ``rtl/common``. The seven
+units took 48 minutes and the call 52 minutes with the gate-level checks of
+section 5, on a machine shared with other runs. All seven units pass. The
+time of each equivalence check is the wall time that the checker reports.
+
+Only the ``ade_ctl`` row differs from release 1.0, where the unit had
+16,540 cells and a worst setup slack of 314.7 ps at the slow corner. The
+other six rows are the same as in release 1.0 to the last digit.
 
 3.1 Pin Access of fakeregfile_128x64
 ------------------------------------
@@ -170,7 +179,7 @@ second hold repair after the clock tree raised the buffer budget to 60 %.
 =========  ===============  ============  ============
 Unit       After synthesis  Hold, before  Hold, now
 =========  ===============  ============  ============
-ade_ctl             13,548         8,090           802
+ade_ctl             13,675         8,090           909
 ade_obuf             9,910         7,063           920
 ade_ghash           46,414         8,997           857
 ade_pack            33,242        31,262         4,484
@@ -181,10 +190,12 @@ ade_aes            157,568        53,345         9,660
 
 Hold buffers now add 1.8 % to 13.5 % to the cells of each unit, and the
 second repair is no longer used. Before the repair after the clock tree, the
-worst hold slack of each unit lay between -8.7 ps (``ade_obuf``, at a
-macro data pin) and +10.6 ps (``ade_ctl``), so nearly all of the buffers
-that remain close the 25 ps hold margin of section 2. The figures come from
-the same ``make pnr`` runs as section 3.
+worst hold slack of each unit lay between -9.9 ps (``ade_lz4c``, at a
+macro data pin) and +9.4 ps (``ade_lz4d``), so nearly all of the buffers
+that remain close the 25 ps hold margin of section 2. The figures of the
+last column come from the ``make pnr`` call of section 3. The ``ade_ctl``
+row before is that of its release 1.0 RTL, with 13,548 cells after
+synthesis.
 
 4 Unknown Values in the Equivalence Check
 =========================================
@@ -218,8 +229,10 @@ ade_lz4c   Default arms     pass        pass
 ade_aes    Default arms     pass        pass
 =========  ===============  ==========  =========
 
-In ``ade_lz4d`` every default arm sits behind a multiplexer whose select
-implies one of its branches, so none of these values is reached.
+The ``ade_ctl`` row comes from the routed netlist of the ``make pnr
+BLOCK=cte`` call of section 3, in the same way, and the free form passed in
+34 s. In ``ade_lz4d`` every default arm sits behind a multiplexer whose
+select implies one of its branches, so none of these values is reached.
 
 The reference of ``ade_pack`` is free of x for three reasons. A flop FIFO
 (``rtl/common/ade_fifo.sv``) whose depth is not a power of two reads zero at
@@ -244,10 +257,10 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (404,890 cells with
-macros, 73,159 of them registers) and simulated without delays, with the cell models of the PDK and the
-macro models of ``rtl/common/macros``. The results are listed in the
-following table.
+The top level is synthesized whole from the min build (406,532 cells with
+macros, 73,159 of them registers) and simulated without delays, with the
+cell models of the PDK and the macro models of ``rtl/common/macros``. The
+results are listed in the following table.
 
 ======================================  ==========================================  ========
 Check                                   Method                                      Result
@@ -261,7 +274,9 @@ The reset check starts every register and macro word as unknown, holds
 ``valid`` and ``ready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq``) to
 be known in each of the 64 cycles after release. The same testbench without
 the reset sees all 12 unknown, so the check does not pass by default. Both
-checks ran in the release call of ``make pnr`` of section 3.
+checks ran in the ``make pnr BLOCK=cte`` call of section 3. In the test the
+netlist took 15 packets in 1,649 cycles and gave 15 completions (14 OK and
+one LENGTH), and the testbench found no error.
 
 6 Default Build
 ===============
@@ -294,8 +309,8 @@ Every signal net is routed.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass
-ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass
+ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass, 15 s
+ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass, 80 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks, the size after synthesis (macros included), the hold
@@ -309,20 +324,20 @@ ade_obuf       1,241.1       163.4      1,426.8       116.1           10,719    
 ade_lz4c         758.2       241.7      1,198.4       158.5           53,262         2,786  380 x 380
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure was measured by ``make pnr-default`` for release 1.0, with the
-constraints of section 2.1. The ``ade_obuf`` row comes from one call of the
-whole target (``PNR_THREADS=3``, 15 minutes with synthesis and the
-equivalence checks). The ``ade_lz4c`` row comes from ``make pnr-default
-UNIT=ade_lz4c`` (``PNR_THREADS=2``, 9 minutes), run again after the
-compressor's intake began to clear the IV of a zeroized context. Both units
-pass. A first call with the earlier constraints of section 3.2 also passed,
-with 10,706 and 28,966 hold buffers.
+Every figure was measured by one call of ``make pnr-default BLOCK=cte`` on
+the RTL of section 3, with the constraints of section 2.1 and three threads
+for each tool (``PNR_THREADS=3``). The call took 17 minutes with synthesis
+and the equivalence checks, and both units pass. The figures are the same as
+those of release 1.0, where ``ade_lz4c`` was run again alone after the
+compressor's intake began to clear the IV of a zeroized context. A first
+call with the earlier constraints of section 3.2 also passed, with 10,706
+and 28,966 hold buffers.
 
 As at the min build, the reference of each unit names an x from default
 arms, so the target checks it with x as a don't-care (section 4). The
-stronger form with free x was also run on the same routed netlists, from the
-job files of that run with only that setting changed, and proved both units
-equal (7 s for ``ade_obuf`` and 65 s for ``ade_lz4c``).
+stronger form with free x was also run on the routed netlists of the same
+call, from its job files with only that setting changed, and proved
+``ade_obuf`` equal in 13 s and ``ade_lz4c`` in 113 s.
 
 6.1 Timing of the Compressor
 ----------------------------
@@ -367,8 +382,9 @@ unit, with the configuration of section 2 and the constraints of section 2.1.
 Its top at the min build is 429,176 cells after synthesis, so each of its
 seven units is synthesized alone from the min build
 (``rtl/build_dfl_min.f``: a 1,024-entry hash table, 4 KiB blocks and 4 KiB
-histories in both directions) and taken through the router. A unit passes on
-the terms of section 1.
+histories in both directions) and taken through the router. The encoder and
+the decoder keep the borders of their parts in synthesis, for the checks of
+section 8.2. A unit passes on the terms of section 1.
 
 ``make pnr`` lays out both blocks, and ``BLOCK`` limits it to one of them
 (``make pnr BLOCK=dfl``). The DEFLATE results go to ``build/pnr/dfl``, and
@@ -380,18 +396,19 @@ block start first, so that the short ones fill in behind them.
 -----------
 
 The figures of each unit are listed in the following table, in the form of
-section 3.
+section 3. The equivalence time of ``ade_dfl_enc`` and ``ade_dfl_dec`` is
+the sum of their checks by parts (section 8.2).
 
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit             Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass
-ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass
-ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass
+ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass, 30 s
+ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass, 64 s
+ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass, 68 s
 ade_dfl_tree    94,369       0    13,286   98,766    0     383.9     70.3   1,139.4     24.0  pass
-ade_dfl_enc    161,390       0    21,966  160,295    0     801.6     62.7   1,241.4     23.3  exit 2
-ade_dfl_dec    127,207       0    18,416  126,495    0     574.0     71.1   1,249.8     23.3  exit 2
-ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass
+ade_dfl_enc    158,382       0    21,614  157,831    0     817.7     62.2   1,241.2     20.1  pass, 1,928 s
+ade_dfl_dec    122,739       0    17,991  122,011    0     522.7     59.9   1,173.9     24.4  pass, 797 s
+ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass, 12 s
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks in ps, the cells after synthesis (macros included), the hold
@@ -404,11 +421,6 @@ Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis
 ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620         1,216  78 x 78
 ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
 ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
-ade_dfl_tree         678.4       169.2      1,160.7       122.8           85,222           553  181 x 181
-ade_dfl_enc        1,284.3        62.7      1,458.3        67.7          145,520         7,806  231 x 231
-ade_dfl_dec        1,015.2       165.4      1,326.3       116.2          108,244        10,991  209 x 209
-ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
-=============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
 Every figure of both tables except those of ``ade_dfl_tree`` was measured
 by one call of ``make pnr BLOCK=dfl`` on the RTL for release 1.0, two units
@@ -419,29 +431,111 @@ The seven units took 70 minutes, of which ``ade_dfl_enc`` and
 figures of ``ade_dfl_tree`` come from ``make pnr BLOCK=dfl
 UNIT=ade_dfl_tree`` on its current RTL, with four threads, which took 23
 minutes.
+=======
+ade_dfl_tree         678.4       169.2      1,160.7       122.8           85,222           553  181 x 181
+ade_dfl_enc        1,248.4        62.2      1,447.2        68.2          142,661         7,643  229 x 229
+ade_dfl_dec        1,011.5       213.9      1,329.0       140.2          113,783           582  211 x 211
+ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
+=============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every unit is routed with no unrouted net and no violation, and no slack is
-negative at either corner. ``ade_dfl_enc`` and ``ade_dfl_dec`` do not pass,
-because the equivalence check of each ended without an answer when its
-budget of 1,800 s ran out (exit 2). For ``ade_dfl_enc`` all 33,082 compare
-points were left open. A check of its netlist from synthesis, before layout,
-ended the same way after 900 s, and a check with the registers paired one to
-one after 600 s, so the layout is not the cause. Its bit packer
-(``ade_dfl_enc_pack``), synthesized and checked alone, was proved equal in
-57 s. For ``ade_dfl_dec`` 167 compare points were left open, and 4 with the
-hints of synthesis.
+Every figure of both tables except those of ``ade_dfl_tree`` was measured
+by one call of ``make pnr BLOCK=dfl``, three units at a time and one thread for each tool
+(``PNR_JOBS=3``, ``PNR_THREADS=1``), on a machine shared with other runs.
+The seven units took 33 minutes and the call 37 minutes with the gate-level
+checks of section 8.4. Every unit is routed with
+no unrouted net and no violation, no slack is negative at either corner and
+every equivalence check passes, so all seven units pass, and so does the
+call. The tree builder changed after that call, and the figures of
+``ade_dfl_tree`` come from ``make pnr BLOCK=dfl UNIT=ade_dfl_tree`` on its
+current RTL, with four threads, which took 23 minutes and passed in the same
+terms.
 
-8.2 Unknown Values in the Equivalence Check
+The rows of the five other units are the same as in release 1.0.
+``ade_dfl_enc`` and ``ade_dfl_dec`` are now synthesized with the borders of
+their parts kept (section 8.2), so nothing is optimized across them. The
+decoder grows from 108,244 to 113,783 cells after synthesis, while its hold
+buffers fall from 10,991 to 582 and its worst setup slack at the slow corner
+from 574.0 ps to 522.7 ps. The encoder falls from 145,520 to 142,661 cells
+after synthesis and from 7,806 to 7,643 hold buffers, and its worst setup
+slack at the slow corner rises from 801.6 ps to 817.7 ps.
+
+8.2 Equivalence by Parts
+------------------------
+
+In release 1.0 the check of the whole routed netlist gave no answer within
+1,800 s for ``ade_dfl_enc`` and ``ade_dfl_dec``. For the encoder all 33,082
+compare points stayed open, and a check of its netlist before layout ended
+the same way, while its bit packer alone was proved in 57 s. Both units are
+therefore checked by parts, which ``pnr/parts.txt`` lists. Synthesis keeps
+the ports of each part, so that no logic moves across them, and leaves out
+the rewrites that are hardest to prove without the hints that synthesis
+writes, because those hints describe the unit flat and do not guide the
+check of one part. The routed netlist is then covered by three kinds of
+check:
+
+- the top module of the unit against its RTL, with every part a black box
+  compared at its pins,
+- each part module of the synthesized netlist against the RTL of that part,
+  with the parameters of its instance,
+- the routed netlist against the synthesized one, which differ only in
+  buffers, sizes and hold cells.
+
+The first two run beside the layout. Each check has a budget of 3,600 s,
+and the unit passes only when all of them pass. ``tools/README.rst``
+describes the steps. The checks of the call of section 8.1 are listed in the
+following table, with the cells of each module after synthesis, the form in
+which x of the reference is taken (section 8.3) and the wall time in s.
+
+=============  ==================================  =======  ==========  ======  ======
+Unit           Check                                 Cells  x           Result  Time s
+=============  ==================================  =======  ==========  ======  ======
+ade_dfl_enc    Top, parts as black boxes            11,903  Don't-care  pass        14
+ade_dfl_enc    ``ade_dfl_enc_gen``                   3,455  Don't-care  pass         2
+ade_dfl_enc    ``ade_dfl_enc_sym``                 124,230  Free        pass     1,889
+ade_dfl_enc    ``ade_dfl_enc_pack``                  3,073  Don't-care  pass         5
+ade_dfl_enc    Routed against synthesized                   Free        pass        18
+ade_dfl_dec    Top, parts as black boxes                 2  Free        pass         4
+ade_dfl_dec    ``ade_dfl_dec_in``                      785  Free        pass         3
+ade_dfl_dec    ``ade_dfl_dec_loop``                 90,585  Don't-care  pass       740
+ade_dfl_dec    ``ade_dfl_dec_build``, literals      11,143  Free        pass         8
+ade_dfl_dec    ``ade_dfl_dec_build``, distances      5,598  Free        pass         5
+ade_dfl_dec    ``ade_dfl_dec_tok``                   2,464  Free        pass         5
+ade_dfl_dec    ``ade_dfl_dec_lens``                  2,308  Free        pass        13
+ade_dfl_dec    ``ade_dfl_dec_seq``                     898  Free        pass         3
+ade_dfl_dec    Routed against synthesized                   Free        pass        16
+=============  ==================================  =======  ==========  ======  ======
+
+The top of the encoder holds the FIFOs between its parts, and that of the
+decoder holds its wiring and two cells. The two instances of ``ade_dfl_dec_build`` (288
+literal and length symbols and 32 distance symbols) are two variants of the
+module, each checked with its own parameters.
+
+Before the hardest rewrites were left out, the same parts were checked on a
+netlist synthesized with the borders kept and every rewrite allowed. All
+passed but two, which ended without an answer after 900 s:
+``ade_dfl_dec_loop`` with 166 compare points open, the first of them at its
+128-bit window register (``win_q``), and ``ade_dfl_enc_sym`` with 124 open,
+the first at the literal lengths of its third stage (``s3_lit_len_q``). Hints from a
+synthesis of either part alone, whose netlist differs from the part in the
+unit, left more points open (23,022 and 27,935 after 1,200 s).
+With the rewrites left out, ``ade_dfl_dec_loop`` was proved in 879 s and
+``ade_dfl_enc_sym`` in 1,259 s with two threads, on the same netlists as
+``make pnr`` synthesizes.
+
+8.3 Unknown Values in the Equivalence Check
 -------------------------------------------
 
-As in section 4, synthesis lists every x of each reference. The reference
-of ``ade_dfl_blk`` and that of ``ade_dfl_copy`` name none, so the target
-checks them with free x. Each other reference names x from default arms, and
-that of ``ade_dfl_dec`` also from a read past the end of its secondary
-length table (``u_loop.ll_sec_q``), so the target checks these with x as a
-don't-care. The free form was also run on the routed netlists of section 8.1,
-from the job file of each run with only that setting changed. The results are
-listed in the following table.
+As in section 4, synthesis lists every x of each reference, and a check
+whose reference names an x takes it as a don't-care. The references of
+``ade_dfl_blk`` and ``ade_dfl_copy`` name none. Each other reference of a
+whole unit names x from default arms. Of the references by parts, the top
+of ``ade_dfl_enc``, its operation generator and its bit packer name x from
+default arms, and the
+symbol loop of ``ade_dfl_dec`` from a read past the end of an array, which
+the reference of release 1.0 placed at its secondary length table
+(``u_loop.ll_sec_q``). The free form was also run on the netlists of
+section 8.1, from the job file of each such check with only that setting
+changed. The results are listed in the following table.
 
 =============  ====================  ==========  =========
 Unit           Origin of the x       Don't-care  Free x
@@ -450,12 +544,18 @@ ade_dfl_ctl    Default arms          pass        pass
 ade_dfl_match  Default arms          pass        pass
 ade_dfl_blk    None                  not run     pass
 ade_dfl_tree   Default arms          pass        pass
-ade_dfl_enc    Default arms          no answer   not run
-ade_dfl_dec    Default arms, array   no answer   not run
+ade_dfl_enc    Default arms          pass        pass
+ade_dfl_dec    Array                 pass        pass
 ade_dfl_copy   None                  not run     pass
 =============  ====================  ==========  =========
 
-8.3 Gate-Level Checks
+For ``ade_dfl_enc`` and ``ade_dfl_dec`` the columns give the result of all
+their checks by parts, each in that form. The checks that ``make pnr``
+already runs with free x needed no second run. In the free form the symbol loop of
+the decoder was proved in 429 s, and the top, the operation generator and
+the bit packer of the encoder in 10 s together.
+
+8.4 Gate-Level Checks
 ---------------------
 
 The DEFLATE top is synthesized whole from the min build (433,389 cells
@@ -482,13 +582,12 @@ then requires the 11 control outputs (every ``valid`` and ``ready``,
 64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
 the same testbench saw the outputs unknown in all 64 cycles.
 
-Both checks first ran in the call of section 8.1, which took 73 minutes
-with them and failed as a whole on the equivalence checks of
-``ade_dfl_enc`` and ``ade_dfl_dec``. The figures above come from a second
-run of the same checks on the current RTL (``tools/pnr_gate.sh``, the recipe
-that ``make pnr`` calls), which took 9 minutes.
+Both checks ran in the call of section 8.1 and took 4 minutes of it. After
+the tree builder changed, both ran again on the current RTL
+(``tools/pnr_gate.sh``, the recipe that ``make pnr`` calls), which took 9
+minutes, and passed again.
 
-8.4 Default Build
+8.5 Default Build
 -----------------
 
 At the min build the block stores and histories are a few register files, so
@@ -545,7 +644,7 @@ thread (``PNR_THREADS=1``), on the RTL of section 8.1. ``ade_dfl_blk`` took
 comes from ``make pnr-default BLOCK=dfl UNIT=ade_dfl_match`` with three
 threads on the same RTL, and took 8 minutes.
 
-8.5 Not Run
+8.6 Not Run
 -----------
 
 The following were not run for the DEFLATE engine.
@@ -553,7 +652,7 @@ The following were not run for the DEFLATE engine.
 - A layout of the whole block at either build, or of ``ade_dfl_ctl``,
   ``ade_dfl_tree``, ``ade_dfl_enc`` and ``ade_dfl_dec`` at the default
   build.
-- The free form of the equivalence check for ``ade_dfl_enc`` and
-  ``ade_dfl_dec``, whose checks with x as a don't-care gave no answer.
-- The gate-level checks of section 8.3 at the default build.
+- A check of the whole routed netlist of ``ade_dfl_enc`` or
+  ``ade_dfl_dec`` against its RTL in one job, which section 8.2 replaces.
+- The gate-level checks of section 8.4 at the default build.
 - A design rule check of the GDS outside the router, and LVS.
