@@ -421,17 +421,6 @@ Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis
 ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620         1,216  78 x 78
 ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
 ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
-
-Every figure of both tables except those of ``ade_dfl_tree`` was measured
-by one call of ``make pnr BLOCK=dfl`` on the RTL for release 1.0, two units
-at a time and two threads for each tool (``PNR_JOBS=2``, ``PNR_THREADS=2``).
-The seven units took 70 minutes, of which ``ade_dfl_enc`` and
-``ade_dfl_dec`` spent 30 minutes each in the equivalence check.
-``ade_dfl_enc`` took 22 minutes from synthesis to the routed layout. The
-figures of ``ade_dfl_tree`` come from ``make pnr BLOCK=dfl
-UNIT=ade_dfl_tree`` on its current RTL, with four threads, which took 23
-minutes.
-=======
 ade_dfl_tree         678.4       169.2      1,160.7       122.8           85,222           553  181 x 181
 ade_dfl_enc        1,248.4        62.2      1,447.2        68.2          142,661         7,643  229 x 229
 ade_dfl_dec        1,011.5       213.9      1,329.0       140.2          113,783           582  211 x 211
@@ -447,10 +436,11 @@ no unrouted net and no violation, no slack is negative at either corner and
 every equivalence check passes, so all seven units pass, and so does the
 call. The tree builder changed after that call, and the figures of
 ``ade_dfl_tree`` come from ``make pnr BLOCK=dfl UNIT=ade_dfl_tree`` on its
-current RTL, with four threads, which took 23 minutes and passed in the same
-terms.
+current RTL, with four threads, which took 23 minutes and passed in the
+same terms.
 
-The rows of the five other units are the same as in release 1.0.
+The rows of ``ade_dfl_ctl``, ``ade_dfl_match``, ``ade_dfl_blk`` and
+``ade_dfl_copy`` are the same as in release 1.0.
 ``ade_dfl_enc`` and ``ade_dfl_dec`` are now synthesized with the borders of
 their parts kept (section 8.2), so nothing is optimized across them. The
 decoder grows from 108,244 to 113,783 cells after synthesis, while its hold
@@ -582,10 +572,11 @@ then requires the 11 control outputs (every ``valid`` and ``ready``,
 64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
 the same testbench saw the outputs unknown in all 64 cycles.
 
-Both checks ran in the call of section 8.1 and took 4 minutes of it. After
+Both checks ran in the call of section 8.1, and the top synthesized there
+had the same size as in release 1.0. They took 4 minutes of the call. After
 the tree builder changed, both ran again on the current RTL
-(``tools/pnr_gate.sh``, the recipe that ``make pnr`` calls), which took 9
-minutes, and passed again.
+(``tools/pnr_gate.sh``, the recipe that ``make pnr`` calls), in 9 minutes,
+and passed. In that run ``dfl_param_roundtrip`` took 23,645 cycles.
 
 8.5 Default Build
 -----------------
