@@ -249,9 +249,9 @@ def candidates(root, patterns):
 
 
 def unit_name(relative):
-    # rtl/<unit>/... for the record engine, rtl/dfl/<unit>/... for the DEFLATE engine
+    # rtl/<unit>/... for the record engine, rtl/<block>/<unit>/... for the others
     parts = relative.split("/")
-    return "dfl_" + parts[2] if parts[1] == "dfl" else parts[1]
+    return parts[1] + "_" + parts[2] if parts[1] in ("dfl", "mec") else parts[1]
 
 
 def shuffle(entries, count, source):

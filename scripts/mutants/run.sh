@@ -82,7 +82,10 @@ if number >= len(lines) or lines[number] != row["old"]:
 lines[number] = row["new"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
-block = "dfl" if row["file"].startswith("rtl/dfl/") else "cte"
+block = "cte"
+for prefix in ("dfl", "mec"):
+    if row["file"].startswith("rtl/%s/" % prefix):
+        block = prefix
 print("%s\t%s\t%s" % (block, row.get("result", ""), row["test"]))
 EOF
 )"
@@ -97,6 +100,7 @@ result="${row%%$'\t'*}"
 test_command="${MUTANT_TEST:-${row#*$'\t'}}"
 case "$block" in
   dfl) default_check="verilator --lint-only -Wno-fatal --top-module ade_dfl_top -f rtl/build_dfl_default.f -F rtl/ade_dfl_sim.f" ;;
+  mec) default_check="verilator --lint-only -Wno-fatal --top-module ade_mec_top -f rtl/build_mec_default.f -F rtl/ade_mec_sim.f" ;;
   *) default_check="verilator --lint-only -Wno-fatal --top-module ade_cte_top -f rtl/build_default.f -F rtl/ade_sim.f" ;;
 esac
 build_check="${MUTANT_BUILD:-$default_check}"
