@@ -1,5 +1,5 @@
 // ============================================================================
-// ade_mec_req_err.sv : request errors onto the one error port
+// ade_mec_req_err.sv : request errors and DECERR counts onto their ports
 // ============================================================================
 
 module ade_mec_req_err
@@ -8,20 +8,26 @@ module ade_mec_req_err
     input logic clk,
     input logic rst_n,
 
-    // No error is raised while locked or zeroizing
+    // No error and no count is raised during a zeroize
     input logic quiet,
 
-    // Read response decided with an error
-    input  logic                   rd_valid,
-    input  err_code_e              rd_code,
-    input  logic      [LINE_W-1:0] rd_line,
-    output logic                   rd_busy,
+    // Read response decided with an error or DECERR
+    input  logic                    rd_valid,
+    input  logic                    rd_decerr,
+    input  err_code_e               rd_code,
+    input  logic                    rd_node,
+    input  logic      [LEVEL_W-1:0] rd_level,
+    input  logic      [ LINE_W-1:0] rd_line,
+    output logic                    rd_busy,
 
-    // B decided with an error
-    input  logic                   wr_valid,
-    input  err_code_e              wr_code,
-    input  logic      [LINE_W-1:0] wr_line,
-    output logic                   wr_busy,
+    // B decided with an error or DECERR
+    input  logic                    wr_valid,
+    input  logic                    wr_decerr,
+    input  err_code_e               wr_code,
+    input  logic                    wr_node,
+    input  logic      [LEVEL_W-1:0] wr_level,
+    input  logic      [ LINE_W-1:0] wr_line,
+    output logic                    wr_busy,
 
     // Failed memory write
     input  logic              mw_valid,
@@ -29,50 +35,55 @@ module ade_mec_req_err
     output logic              mw_take,
 
     output logic       err_valid,
-    output err_event_t err
+    output err_event_t err,
+    output logic       decerr
 );
 
-  // Each source keeps one event. Of the events waiting in a cycle the lowest
-  // code goes first, and a read goes before a write of the same code.
-  logic                   rd_pend_q;
-  err_code_e              rd_code_q;
-  logic      [LINE_W-1:0] rd_line_q;
-  logic                   wr_pend_q;
-  err_code_e              wr_code_q;
-  logic      [LINE_W-1:0] wr_line_q;
+  // A DECERR is counted but never logged, so it goes last
+  localparam logic [4:0] RANK_DECERR = 5'h10;
 
-  logic                   pick_rd;
-  logic                   pick_wr;
-  logic                   pick_mw;
+  typedef struct packed {
+    logic               decerr;
+    err_code_e          code;
+    logic               node;
+    logic [LEVEL_W-1:0] level;
+    logic [LINE_W-1:0]  line;
+  } event_t;
 
-  assign rd_busy = rd_pend_q;
-  assign wr_busy = wr_pend_q;
-
-  // ==========================================================================
-  // Choice
-  // ==========================================================================
-
-  always_comb begin
-    pick_rd = 1'b0;
-    pick_wr = 1'b0;
-    pick_mw = 1'b0;
-    if (!quiet) begin
-      if (rd_pend_q && (!wr_pend_q || (rd_code_q <= wr_code_q)) &&
-          (!mw_valid || (rd_code_q <= ERR_MEM_WRITE))) begin
-        pick_rd = 1'b1;
-      end else if (wr_pend_q && (!mw_valid || (wr_code_q <= ERR_MEM_WRITE))) begin
-        pick_wr = 1'b1;
-      end else if (mw_valid) begin
-        pick_mw = 1'b1;
-      end
+  // Node errors name the node above the line at the failing level
+  function automatic logic [LINE_W-1:0] node_index(logic [LINE_W-1:0] line,
+                                                   logic [LEVEL_W-1:0] level);
+    logic [LINE_W-1:0] index;
+    index = line >> 3;
+    for (int step = 1; step <= MAX_LEVELS; step++) begin
+      if (level >= LEVEL_W'(step)) index = index >> 3;
     end
-  end
+    return index;
+  endfunction
 
-  assign mw_take = pick_mw;
+  function automatic logic [4:0] rank(logic is_decerr, err_code_e code);
+    return is_decerr ? RANK_DECERR : {1'b0, code};
+  endfunction
 
   // ==========================================================================
   // Pending events
   // ==========================================================================
+
+  // Each source keeps one event. Of the events waiting in a cycle the lowest
+  // code goes first, and a read goes before a write of the same code.
+  logic   rd_pend_q;
+  logic   wr_pend_q;
+  event_t rd_event_q;
+  event_t wr_event_q;
+  event_t mw_event;
+  logic   pick_rd;
+  logic   pick_wr;
+  logic   pick_mw;
+
+  assign rd_busy  = rd_pend_q;
+  assign wr_busy  = wr_pend_q;
+
+  assign mw_event = '{decerr: 1'b0, code: ERR_MEM_WRITE, node: 1'b0, level: '0, line: mw_line};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,36 +102,83 @@ module ade_mec_req_err
 
   always_ff @(posedge clk) begin
     if (rd_valid && !rd_pend_q) begin
-      rd_code_q <= rd_code;
-      rd_line_q <= rd_line;
+      rd_event_q <= '{
+          decerr: rd_decerr,
+          code: rd_code,
+          node: rd_node,
+          level: rd_level,
+          line: rd_line
+      };
     end
     if (wr_valid && !wr_pend_q) begin
-      wr_code_q <= wr_code;
-      wr_line_q <= wr_line;
+      wr_event_q <= '{
+          decerr: wr_decerr,
+          code: wr_code,
+          node: wr_node,
+          level: wr_level,
+          line: wr_line
+      };
     end
   end
+
+  // ==========================================================================
+  // Choice
+  // ==========================================================================
+
+  always_comb begin
+    pick_rd = 1'b0;
+    pick_wr = 1'b0;
+    pick_mw = 1'b0;
+    if (!quiet) begin
+      if (rd_pend_q && (!wr_pend_q || (rank(
+              rd_event_q.decerr, rd_event_q.code
+          ) <= rank(
+              wr_event_q.decerr, wr_event_q.code
+          ))) && (!mw_valid || (rank(
+              rd_event_q.decerr, rd_event_q.code
+          ) <= rank(
+              1'b0, ERR_MEM_WRITE
+          )))) begin
+        pick_rd = 1'b1;
+      end else if (wr_pend_q && (!mw_valid || (rank(
+              wr_event_q.decerr, wr_event_q.code
+          ) <= rank(
+              1'b0, ERR_MEM_WRITE
+          )))) begin
+        pick_wr = 1'b1;
+      end else if (mw_valid) begin
+        pick_mw = 1'b1;
+      end
+    end
+  end
+
+  assign mw_take = pick_mw;
 
   // ==========================================================================
   // Output
   // ==========================================================================
 
+  event_t pick;
+
+  always_comb begin
+    pick = mw_event;
+    if (pick_rd) pick = rd_event_q;
+    else if (pick_wr) pick = wr_event_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
+      decerr    <= 1'b0;
       err       <= '0;
     end else begin
-      err_valid <= pick_rd || pick_wr || pick_mw;
-      err.node  <= 1'b0;
-      err.level <= '0;
-      if (pick_rd) begin
-        err.code  <= rd_code_q;
-        err.index <= rd_line_q;
-      end else if (pick_wr) begin
-        err.code  <= wr_code_q;
-        err.index <= wr_line_q;
-      end else if (pick_mw) begin
-        err.code  <= ERR_MEM_WRITE;
-        err.index <= mw_line;
+      err_valid <= (pick_rd || pick_wr || pick_mw) && !pick.decerr;
+      decerr    <= (pick_rd || pick_wr) && pick.decerr;
+      if (pick_rd || pick_wr || pick_mw) begin
+        err.code  <= pick.code;
+        err.node  <= pick.node;
+        err.level <= pick.node ? pick.level : '0;
+        err.index <= pick.node ? node_index(pick.line, pick.level) : pick.line;
       end
     end
   end

@@ -34,7 +34,8 @@ module ade_mec_req_win
     // Last beat of a burst taken
     output logic             wlast_valid,
     output logic [TAG_W-1:0] wlast_tag,
-    output logic             wlast_full
+    output logic             wlast_full,
+    output logic             wlast_refused
 );
 
   typedef struct packed {
@@ -148,9 +149,10 @@ module ade_mec_req_win
       .line_full (wlast_full)
   );
 
-  assign line_wr     = line_valid;
-  assign line_tag    = head.tag;
-  assign wlast_valid = take && last_beat;
-  assign wlast_tag   = head.tag;
+  assign line_wr       = line_valid;
+  assign line_tag      = head.tag;
+  assign wlast_valid   = take && last_beat;
+  assign wlast_tag     = head.tag;
+  assign wlast_refused = head.refused;
 
 endmodule
