@@ -137,6 +137,7 @@ module ade_mec_req
   // Table view
   logic        [ REQ_DEPTH-1:0]             busy;
   logic        [ REQ_DEPTH-1:0]             hz_active;
+  logic        [ REQ_DEPTH-1:0]             ent_issued;
   logic        [ REQ_DEPTH-1:0]             ent_write;
   logic        [ REQ_DEPTH-1:0]             ent_full;
   logic        [ REQ_DEPTH-1:0]             ent_zero;
@@ -377,6 +378,7 @@ module ade_mec_req
       .leave_tag       (leave_tag),
       .busy            (busy),
       .hz_active       (hz_active),
+      .ent_issued      (ent_issued),
       .ent_write       (ent_write),
       .ent_full        (ent_full),
       .ent_zero        (ent_zero),
@@ -651,6 +653,7 @@ module ade_mec_req
       .aw_check     (host_req_aw.check),
       .leave_valid  (leave_valid),
       .leave_rec    (ent_rec[leave_tag]),
+      .leave_issued (ent_issued[leave_tag]),
       .leave_fail   (rel_fail[leave_tag]),
       .leave_code   (ent_code[leave_tag]),
       .leave_node   (ent_node[leave_tag]),

@@ -16,12 +16,15 @@ module ade_mec_req_chk
     input logic         req_ctl_zeroized,
     input logic         host_req_ar_valid,
     input logic         host_req_ar_ready,
+    // Only the ID and length of a request are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input host_req_t    host_req_ar,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         host_req_aw_valid,
     input logic         host_req_aw_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input host_req_t    host_req_aw,
-    input logic         host_req_w_valid,
-    input logic         host_req_w_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         req_host_r_valid,
     input logic         req_host_r_ready,
     input host_rbeat_t  req_host_r,
@@ -45,7 +48,26 @@ module ade_mec_req_chk
     input req_wcmd_t    req_mem_wcmd,
     input logic         mem_req_wline_sent,
     input logic         req_ctl_read_done,
-    input logic         req_ctl_write_done
+    input logic         req_ctl_write_done,
+
+    // Internal
+    input logic                                  failmode,
+    input logic      [            REQ_DEPTH-1:0] busy,
+    input logic      [            REQ_DEPTH-1:0] hz_active,
+    input logic      [            REQ_DEPTH-1:0] ent_write,
+    input logic      [               LINE_W-1:0] ent_line      [REQ_DEPTH],
+    input logic      [            REQ_DEPTH-1:0] ent_verified,
+    input logic      [            REQ_DEPTH-1:0] ent_plain_done,
+    input logic      [$clog2(REQ_DEPTH/2+1)-1:0] write_count,
+    input logic      [            REQ_DEPTH-1:0] wcq_hz,
+    input logic      [               LINE_W-1:0] wcq_line      [REQ_DEPTH],
+    input logic                                  issue_valid,
+    input logic      [                TAG_W-1:0] issue_tag,
+    input logic                                  burst_valid,
+    input logic                                  burst_ready,
+    input logic      [                TAG_W-1:0] burst_tag,
+    input axi_resp_e                             burst_resp,
+    input logic                                  burst_zero
 );
 
   // ==========================================================================
@@ -205,6 +227,104 @@ module ade_mec_req_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_ctl_write_done == b_take);
 
   // ==========================================================================
+  // Release gate
+  // ==========================================================================
+
+  // No burst is released OKAY with data before its MAC compare has passed
+  // and its four plaintext beats have landed
+  a_release_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid && burst_ready && (burst_resp == RESP_OKAY) && !burst_zero |->
+      ent_verified[burst_tag] && ent_plain_done[burst_tag]);
+
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid |-> busy[burst_tag] && !ent_write[burst_tag]);
+
+  // ==========================================================================
+  // Write share and hazards
+  // ==========================================================================
+
+  a_write_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(write_count) <= REQ_DEPTH / 2 && int'(write_count) == $countones(
+      busy & ent_write
+  ));
+
+  // An issue meets no earlier request of its line in flight, of which
+  // either one writes. The issue uses a compare registered a cycle before,
+  // so this compare of the issue cycle checks it.
+  logic issue_conflict;
+
+  always_comb begin
+    issue_conflict = 1'b0;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (hz_active[entry] && (ent_line[entry] == ent_line[issue_tag]) &&
+          (ent_write[entry] || ent_write[issue_tag])) begin
+        issue_conflict = 1'b1;
+      end
+      if (wcq_hz[entry] && (wcq_line[entry] == ent_line[issue_tag])) issue_conflict = 1'b1;
+    end
+  end
+
+  a_issue_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !issue_conflict);
+
+  a_issue_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> busy[issue_tag] && !hz_active[issue_tag] && !failmode);
+
+  // Of the requests in flight on one line, either all read or exactly one
+  // writes, counting the writes in the completion queue
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int first = 0; first < REQ_DEPTH; first++) begin
+      for (int second = first + 1; second < REQ_DEPTH; second++) begin
+        if (hz_active[first] && hz_active[second] && (ent_line[first] == ent_line[second]) &&
+            (ent_write[first] || ent_write[second])) begin
+          line_clash = 1'b1;
+        end
+        if (wcq_hz[first] && wcq_hz[second] && (wcq_line[first] == wcq_line[second])) begin
+          line_clash = 1'b1;
+        end
+      end
+      for (int rec = 0; rec < REQ_DEPTH; rec++) begin
+        if (hz_active[first] && wcq_hz[rec] && (ent_line[first] == wcq_line[rec])) begin
+          line_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_line_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_clash);
+
+  // ==========================================================================
+  // Zeroize
+  // ==========================================================================
+
+  // Both line buffers are swept within 2 x REQ_DEPTH cycles and a few more
+  localparam int ZEROIZE_BOUND = 2 * REQ_DEPTH + 4;
+
+  logic [7:0] zeroize_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroize_age_q <= '0;
+    end else if (!ctl_zeroize) begin
+      zeroize_age_q <= '0;
+    end else if (zeroize_age_q != 8'hff) begin
+      zeroize_age_q <= zeroize_age_q + 8'd1;
+    end
+  end
+
+  a_zeroize_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_zeroize && (int'(zeroize_age_q) >= ZEROIZE_BOUND) |-> req_ctl_zeroized);
+
+  // ==========================================================================
   // Jobs and memory commands
   // ==========================================================================
 
@@ -291,3 +411,5 @@ module ade_mec_req_chk
     data_job_take |-> req_xts_wr_job.beat == wr_data_jobs_q[1:0]);
 
 endmodule
+
+bind ade_mec_req ade_mec_req_chk u_chk (.*);

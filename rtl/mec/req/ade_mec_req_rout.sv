@@ -37,7 +37,7 @@ module ade_mec_req_rout
     output host_rbeat_t r_beat
 );
 
-  localparam int OUT_DEPTH = 3;
+  localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // ==========================================================================

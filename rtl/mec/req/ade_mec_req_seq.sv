@@ -89,7 +89,7 @@ module ade_mec_req_seq
     input  logic      wline_sent
 );
 
-  localparam int DATA_DEPTH = 3;
+  localparam int DATA_DEPTH = 4;
   localparam int DATA_COUNT_W = $clog2(DATA_DEPTH + 1);
   localparam int CREDIT_W = $clog2(MEM_WQ_LINES + 1);
 

@@ -101,6 +101,7 @@ module ade_mec_req_table
     // Entry view
     output logic [            REQ_DEPTH-1:0] busy,
     output logic [            REQ_DEPTH-1:0] hz_active,
+    output logic [            REQ_DEPTH-1:0] ent_issued,
     output logic [            REQ_DEPTH-1:0] ent_write,
     output logic [            REQ_DEPTH-1:0] ent_full,
     output logic [            REQ_DEPTH-1:0] ent_zero,
@@ -492,11 +493,12 @@ module ade_mec_req_table
 
   end
 
-  assign busy      = busy_q;
-  assign hz_active = busy_q & issued_q & ~refused_q;
-  assign ent_write = write_q;
-  assign ent_full  = full_q;
-  assign ent_zero  = zero_q;
+  assign busy       = busy_q;
+  assign hz_active  = busy_q & issued_q & ~refused_q;
+  assign ent_issued = issued_q;
+  assign ent_write  = write_q;
+  assign ent_full   = full_q;
+  assign ent_zero   = zero_q;
 
   // ==========================================================================
   // Write hand-over

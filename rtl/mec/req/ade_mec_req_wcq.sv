@@ -22,6 +22,7 @@ module ade_mec_req_wcq
     // Write handed over by its entry
     input logic                    leave_valid,
     input logic      [  TAG_W-1:0] leave_rec,
+    input logic                    leave_issued,
     input logic                    leave_fail,
     input err_code_e               leave_code,
     input logic                    leave_node,
@@ -65,6 +66,7 @@ module ade_mec_req_wcq
 
   logic        [REQ_DEPTH-1:0] valid_q;
   logic        [REQ_DEPTH-1:0] left_q;
+  logic        [REQ_DEPTH-1:0] issued_q;
   logic        [REQ_DEPTH-1:0] sent_q;
   logic        [     ID_W-1:0] id_q     [REQ_DEPTH];
   logic        [   LINE_W-1:0] line_q   [REQ_DEPTH];
@@ -123,6 +125,7 @@ module ade_mec_req_wcq
       if (!rst_n) begin
         valid_q[rec]  <= 1'b0;
         left_q[rec]   <= 1'b0;
+        issued_q[rec] <= 1'b0;
         sent_q[rec]   <= 1'b0;
         fail_q[rec]   <= 1'b0;
         code_q[rec]   <= ERR_NONE;
@@ -134,6 +137,7 @@ module ade_mec_req_wcq
       end else if (alloc_hit) begin
         valid_q[rec]  <= 1'b1;
         left_q[rec]   <= 1'b0;
+        issued_q[rec] <= 1'b0;
         sent_q[rec]   <= 1'b0;
         fail_q[rec]   <= 1'b0;
         code_q[rec]   <= ERR_NONE;
@@ -146,11 +150,12 @@ module ade_mec_req_wcq
         if (retire && (retire_q == REC)) valid_q[rec] <= 1'b0;
         if (send && (send_q == REC)) sent_q[rec] <= 1'b1;
         if (leave_hit) begin
-          left_q[rec]  <= 1'b1;
-          fail_q[rec]  <= leave_fail;
-          code_q[rec]  <= leave_code;
-          node_q[rec]  <= leave_node;
-          level_q[rec] <= leave_level;
+          left_q[rec]   <= 1'b1;
+          issued_q[rec] <= leave_issued;
+          fail_q[rec]   <= leave_fail;
+          code_q[rec]   <= leave_code;
+          node_q[rec]   <= leave_node;
+          level_q[rec]  <= leave_level;
         end
         if (cmd_hit != resp_hit) begin
           due_q[rec] <= cmd_hit ? due_q[rec] + 2'd1 : due_q[rec] - 2'd1;
@@ -172,9 +177,10 @@ module ade_mec_req_wcq
     end
 
     // The line stays a hazard until the B is sent and every memory write
-    // has returned. A refused write makes no access and is no hazard. Counted
-    // as one, it would wait for its B behind writes that wait for it.
-    assign hz[rec] = valid_q[rec] && left_q[rec] && (check_q[rec] == HCHK_OK) &&
+    // has returned. A write that was never issued (refused, or answered
+    // during a lock) makes no access and is no hazard. Counted as one, a
+    // refused write would wait for its B behind writes that wait for it.
+    assign hz[rec] = valid_q[rec] && left_q[rec] && issued_q[rec] &&
         (!sent_q[rec] || (due_q[rec] != '0));
     assign rec_line[rec] = line_q[rec];
     assign mw_want[rec] = (mw_due_q[rec] != '0) && !failmode && !zeroize;
