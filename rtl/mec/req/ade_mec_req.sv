@@ -264,7 +264,7 @@ module ade_mec_req
   // ==========================================================================
 
   assign host_req_ar_ready = ar_room;
-  assign host_req_aw_ready = aw_room && rec_room;
+  assign host_req_aw_ready = aw_room;
   assign ar_take           = host_req_ar_valid && host_req_ar_ready;
   assign aw_take           = host_req_aw_valid && host_req_aw_ready;
   assign ar_refused        = (host_req_ar.check != HCHK_OK);
@@ -306,6 +306,9 @@ module ade_mec_req
       .rst_n           (rst_n),
       .failmode        (failmode),
       .zeroize         (zeroize),
+      .ar_valid        (host_req_ar_valid),
+      .aw_valid        (host_req_aw_valid),
+      .rec_room        (rec_room),
       .ar_room         (ar_room),
       .aw_room         (aw_room),
       .ar_tag          (ar_tag),

@@ -148,7 +148,15 @@ module ade_mec_req_rout
   assign pipe_beat.resp = pipe_resp_q;
   assign pipe_beat.last = pipe_last_q;
 
-  // The queue never refuses a beat, because a beat is issued only with room
+  // A beat goes straight out while the queue is empty, and waits in the
+  // queue otherwise. The queue never refuses a beat, because a beat is
+  // issued only with room.
+  logic        queue_valid;
+  host_rbeat_t queue_head;
+  logic        queue_push;
+
+  assign queue_push = pipe_valid_q && (queue_valid || !r_ready);
+
   /* verilator lint_off PINCONNECTEMPTY */
   ade_fifo #(
       .WIDTH($bits(host_rbeat_t)),
@@ -156,14 +164,17 @@ module ade_mec_req_rout
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pipe_valid_q),
+      .in_valid (queue_push),
       .in_ready (),
       .in_data  (pipe_beat),
-      .out_valid(r_valid),
+      .out_valid(queue_valid),
       .out_ready(r_ready),
-      .out_data (r_beat),
+      .out_data (queue_head),
       .count    (out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign r_valid = queue_valid || pipe_valid_q;
+  assign r_beat  = queue_valid ? queue_head : pipe_beat;
 
 endmodule

@@ -439,13 +439,15 @@ module ade_mec_req_seq
   // Read commands
   // ==========================================================================
 
-  // The data line read, then the MAC beat read, of one entry at a time
-  logic               rcmd_any;
-  logic [  TAG_W-1:0] rcmd_idx;
-  logic               rpick_valid_q;
-  logic [  TAG_W-1:0] rpick_tag_q;
-  logic [MADDR_W-1:0] rmac_addr_q;
-  logic               rcmd_free;
+  // The data line read, then the MAC beat read, of one entry at a time. The
+  // stage holds the line, and the address is added at its output, where
+  // the memory port registers it.
+  logic                   rcmd_any;
+  logic      [ TAG_W-1:0] rcmd_idx;
+  logic      [ TAG_W-1:0] rcmd_tag_q;
+  mem_kind_e              rcmd_kind_q;
+  logic      [LINE_W-1:0] rcmd_line_q;
+  logic                   rcmd_free;
 
   ade_mec_req_pick #(
       .N(REQ_DEPTH)
@@ -458,45 +460,48 @@ module ade_mec_req_seq
       .index(rcmd_idx)
   );
 
-  assign rcmd_free     = !rcmd_valid && !rpick_valid_q;
+  assign rcmd_free     = !rcmd_valid || (rcmd_ready && (rcmd_kind_q == MEM_MAC));
   assign rcmd_pick     = rcmd_free && rcmd_any && !zeroize;
   assign rcmd_pick_tag = rcmd_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rpick_valid_q <= 1'b0;
-      rcmd_valid    <= 1'b0;
+      rcmd_valid <= 1'b0;
     end else if (zeroize) begin
-      rpick_valid_q <= 1'b0;
-      rcmd_valid    <= 1'b0;
-    end else begin
-      rpick_valid_q <= rcmd_pick;
-      if (rpick_valid_q) begin
-        rcmd_valid <= 1'b1;
-      end else if (rcmd_valid && rcmd_ready && (rcmd.kind == MEM_MAC)) begin
-        rcmd_valid <= 1'b0;
-      end
+      rcmd_valid <= 1'b0;
+    end else if (rcmd_free) begin
+      rcmd_valid <= rcmd_pick;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rcmd_pick) rpick_tag_q <= rcmd_idx;
-    if (rpick_valid_q) begin
-      rcmd <= '{
-          tag: rpick_tag_q,
-          kind: MEM_DATA,
-          addr: data_addr(data_base, ent_line[rpick_tag_q])
-      };
-      rmac_addr_q <= mac_addr(meta_base, ent_line[rpick_tag_q][LINE_W-1:1]);
-    end else if (rcmd_valid && rcmd_ready && (rcmd.kind == MEM_DATA)) begin
-      rcmd.kind <= MEM_MAC;
-      rcmd.addr <= rmac_addr_q;
+    if (rcmd_pick) begin
+      rcmd_tag_q  <= rcmd_idx;
+      rcmd_kind_q <= MEM_DATA;
+      rcmd_line_q <= ent_line[rcmd_idx];
+    end else if (rcmd_valid && rcmd_ready && (rcmd_kind_q == MEM_DATA)) begin
+      rcmd_kind_q <= MEM_MAC;
     end
   end
 
-  assign rcmd_data_take = rcmd_valid && rcmd_ready && (rcmd.kind == MEM_DATA);
-  assign rcmd_mac_take  = rcmd_valid && rcmd_ready && (rcmd.kind == MEM_MAC);
-  assign rcmd_take_tag  = rcmd.tag;
+  assign rcmd = '{
+          tag: rcmd_tag_q,
+          kind: rcmd_kind_q,
+          addr:
+          (
+          rcmd_kind_q == MEM_DATA
+          ) ?
+          data_addr(data_base, rcmd_line_q)
+          :
+          mac_addr
+          (
+              meta_base, rcmd_line_q[LINE_W-1:1]
+          )
+      };
+
+  assign rcmd_data_take = rcmd_valid && rcmd_ready && (rcmd_kind_q == MEM_DATA);
+  assign rcmd_mac_take = rcmd_valid && rcmd_ready && (rcmd_kind_q == MEM_MAC);
+  assign rcmd_take_tag = rcmd_tag_q;
 
   // ==========================================================================
   // Write commands

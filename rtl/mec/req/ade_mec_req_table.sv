@@ -13,6 +13,9 @@ module ade_mec_req_table
     input logic zeroize,
 
     // Allocation
+    input  logic              ar_valid,
+    input  logic              aw_valid,
+    input  logic              rec_room,
     output logic              ar_room,
     output logic              aw_room,
     output logic [ TAG_W-1:0] ar_tag,
@@ -209,10 +212,28 @@ module ade_mec_req_table
     end
   end
 
-  assign ar_room = free_any;
-  assign aw_room = free_any && (free_low != free_high) && (write_count_q != WCOUNT_W'(HALF));
-  assign ar_tag  = free_low;
-  assign aw_tag  = free_high;
+  // Two free entries serve an AR and an AW at once. A last free entry wanted
+  // by both goes to them by turns, so neither stream starves the other.
+  logic two_free;
+  logic aw_allowed;
+  logic contest;
+  logic write_turn_q;
+
+  assign two_free   = free_any && (free_low != free_high);
+  assign aw_allowed = (write_count_q != WCOUNT_W'(HALF)) && rec_room;
+  assign contest    = free_any && !two_free && ar_valid && aw_valid && aw_allowed;
+  assign ar_room    = two_free || (free_any && !(contest && write_turn_q));
+  assign aw_room    = aw_allowed && (two_free || (free_any && !(contest && !write_turn_q)));
+  assign ar_tag     = free_low;
+  assign aw_tag     = free_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_turn_q <= 1'b0;
+    end else if (contest) begin
+      write_turn_q <= !write_turn_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +257,7 @@ module ade_mec_req_table
     logic aw_hit;
     logic res_hit;
     logic read_phase;
+    logic res_rcmd;
     logic rbeat_hit;
     logic cmp_hit;
     logic cmp_pass;
@@ -482,8 +504,12 @@ module ade_mec_req_table
     assign ent_plain_done[entry] = (plain_due_q[entry] == '0);
 
     // Wants of the job and command stages
-    assign rcmd_want[entry] = busy_q[entry] && need_rcmd_q[entry] && tweak_taken_q[entry] &&
-        !failmode;
+    // A result that asks for the line read is offered to the read command
+    // stage in its own cycle
+    assign res_rcmd = res_hit && !failmode && (res_q.status == TREE_OK) && read_phase &&
+        !res_zero && !(write_q[entry] && res_max);
+    assign rcmd_want[entry] = busy_q[entry] && (need_rcmd_q[entry] || res_rcmd) &&
+        tweak_taken_q[entry] && !failmode;
     assign rpad_want[entry] = busy_q[entry] && need_rpad_q[entry] && !zeroize;
     assign look2_want[entry] = busy_q[entry] && need_look2_q[entry] && !fail_q[entry] && !failmode;
     assign data_want[entry] = busy_q[entry] && need_data_q[entry] && tweak_done_q[entry] &&
