@@ -83,8 +83,10 @@ package ade_mec_pkg;
   // Cipher and MAC contexts: request entries, then tree slots
   localparam int CTX_W = TAG_W + 1;
 
-  // Memory write data queue, in whole lines
-  localparam int MEM_WQ_LINES = 4;
+  // Memory write data queue, in whole lines. A line holds its place from
+  // the start of its data jobs until its W beats leave, about 40 cycles at
+  // AES-256, so eight lines carry sequential writes above 8 bytes per cycle.
+  localparam int MEM_WQ_LINES = 8;
 
   localparam int ZEROIZE_CYCLES = 4 * REQ_DEPTH + 64;
 
