@@ -123,40 +123,45 @@ module ade_mec_req_table
   // Entry state
   // ==========================================================================
 
+  // Progress of the request in an entry, cleared at allocation
+  typedef struct packed {
+    logic joined;
+    logic full;
+    logic issued;
+    logic phase2;
+    logic zero;
+    logic fail;
+    err_code_e code;
+    logic node;
+    logic [LEVEL_W-1:0] level;
+    logic tweak_asked;
+    logic tweak_taken;
+    logic tweak_done;
+    logic look_due;
+    logic need_rcmd;
+    logic [2:0] data_due;
+    logic mac_due;
+    logic [2:0] plain_due;
+    logic rtag_due;
+    logic need_rpad;
+    logic mem_err;
+    logic verified;
+    logic need_look2;
+    logic need_data;
+    logic need_wpad;
+    logic wtag_due;
+    logic need_mwr;
+    logic mac_sent;
+    logic released;
+  } progress_t;
+
   logic         [REQ_DEPTH-1:0] busy_q;
   logic         [REQ_DEPTH-1:0] write_q;
   logic         [REQ_DEPTH-1:0] refused_q;
-  logic         [   LINE_W-1:0] line_q        [REQ_DEPTH];
-  logic         [    TAG_W-1:0] rec_q         [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] joined_q;
-  logic         [REQ_DEPTH-1:0] full_q;
-  logic         [REQ_DEPTH-1:0] issued_q;
-  logic         [REQ_DEPTH-1:0] phase2_q;
-  logic         [    CTR_W-1:0] ctr_q         [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] zero_q;
-  logic         [REQ_DEPTH-1:0] fail_q;
-  err_code_e                    code_q        [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] node_q;
-  logic         [  LEVEL_W-1:0] level_q       [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] tweak_asked_q;
-  logic         [REQ_DEPTH-1:0] tweak_taken_q;
-  logic         [REQ_DEPTH-1:0] tweak_done_q;
-  logic         [REQ_DEPTH-1:0] look_due_q;
-  logic         [REQ_DEPTH-1:0] need_rcmd_q;
-  logic         [          2:0] data_due_q    [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] mac_due_q;
-  logic         [          2:0] plain_due_q   [REQ_DEPTH];
-  logic         [REQ_DEPTH-1:0] rtag_due_q;
-  logic         [REQ_DEPTH-1:0] need_rpad_q;
-  logic         [REQ_DEPTH-1:0] mem_err_q;
-  logic         [REQ_DEPTH-1:0] verified_q;
-  logic         [REQ_DEPTH-1:0] need_look2_q;
-  logic         [REQ_DEPTH-1:0] need_data_q;
-  logic         [REQ_DEPTH-1:0] need_wpad_q;
-  logic         [REQ_DEPTH-1:0] wtag_due_q;
-  logic         [REQ_DEPTH-1:0] need_mwr_q;
-  logic         [REQ_DEPTH-1:0] mac_sent_q;
-  logic         [REQ_DEPTH-1:0] released_q;
+  logic         [   LINE_W-1:0] line_q      [REQ_DEPTH];
+  logic         [    TAG_W-1:0] rec_q       [REQ_DEPTH];
+  logic         [    CTR_W-1:0] ctr_q       [REQ_DEPTH];
+  progress_t                    prog_q      [REQ_DEPTH];
 
   // ==========================================================================
   // Lookup result
@@ -268,8 +273,8 @@ module ade_mec_req_table
 
     assign ar_hit = ar_take && (ar_tag == TAG);
     assign aw_hit = aw_take && (aw_tag == TAG);
-    assign res_hit = res_valid_q && (res_q.tag == TAG) && look_due_q[entry];
-    assign read_phase = !write_q[entry] || (!full_q[entry] && !phase2_q[entry]);
+    assign res_hit = res_valid_q && (res_q.tag == TAG) && prog_q[entry].look_due;
+    assign read_phase = !write_q[entry] || (!prog_q[entry].full && !prog_q[entry].phase2);
     assign rbeat_hit = rbeat_valid && !zeroize && (rbeat_tag == TAG);
 
     // Both compare lanes never carry one entry in a cycle
@@ -277,19 +282,19 @@ module ade_mec_req_table
     assign cmp_pass = (cmp_valid[0] && (cmp_tag[0] == TAG)) ? cmp_equal[0] : cmp_equal[1];
 
     // Work that must end before the entry is reused
-    assign tweak_due = tweak_asked_q[entry] && !tweak_done_q[entry];
-    assign reads_due = (data_due_q[entry] != '0) || mac_due_q[entry] ||
-        (plain_due_q[entry] != '0) || rtag_due_q[entry] || need_rpad_q[entry];
-    assign writes_due = need_wpad_q[entry] || wtag_due_q[entry];
-    assign quiet = !tweak_due && !reads_due && !writes_due && (!look_due_q[entry] || failmode);
+    assign tweak_due = prog_q[entry].tweak_asked && !prog_q[entry].tweak_done;
+    assign reads_due = (prog_q[entry].data_due != '0) || prog_q[entry].mac_due ||
+        (prog_q[entry].plain_due != '0) || prog_q[entry].rtag_due || prog_q[entry].need_rpad;
+    assign writes_due = prog_q[entry].need_wpad || prog_q[entry].wtag_due;
+    assign quiet = !tweak_due && !reads_due && !writes_due && (!prog_q[entry].look_due || failmode);
 
     // Reads leave after their last beat, writes after their MAC command or
     // their failure. During a zeroize nothing is waited for.
-    assign free_now[entry] = busy_q[entry] && !write_q[entry] && released_q[entry] &&
+    assign free_now[entry] = busy_q[entry] && !write_q[entry] && prog_q[entry].released &&
         (zeroize || quiet);
-    assign leave_now[entry] = busy_q[entry] && write_q[entry] && joined_q[entry] &&
-        (zeroize || (quiet && (refused_q[entry] || fail_q[entry] || failmode ||
-                               mac_sent_q[entry])));
+    assign leave_now[entry] = busy_q[entry] && write_q[entry] && prog_q[entry].joined &&
+        (zeroize || (quiet && (refused_q[entry] || prog_q[entry].fail || failmode ||
+                               prog_q[entry].mac_sent)));
 
     // Allocation and the static fields
     always_ff @(posedge clk or negedge rst_n) begin
@@ -315,216 +320,165 @@ module ade_mec_req_table
     // Progress of the request
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        joined_q[entry]      <= 1'b0;
-        full_q[entry]        <= 1'b0;
-        issued_q[entry]      <= 1'b0;
-        phase2_q[entry]      <= 1'b0;
-        zero_q[entry]        <= 1'b0;
-        fail_q[entry]        <= 1'b0;
-        code_q[entry]        <= ERR_NONE;
-        node_q[entry]        <= 1'b0;
-        level_q[entry]       <= '0;
-        tweak_asked_q[entry] <= 1'b0;
-        tweak_taken_q[entry] <= 1'b0;
-        tweak_done_q[entry]  <= 1'b0;
-        look_due_q[entry]    <= 1'b0;
-        need_rcmd_q[entry]   <= 1'b0;
-        data_due_q[entry]    <= '0;
-        mac_due_q[entry]     <= 1'b0;
-        plain_due_q[entry]   <= '0;
-        rtag_due_q[entry]    <= 1'b0;
-        need_rpad_q[entry]   <= 1'b0;
-        mem_err_q[entry]     <= 1'b0;
-        verified_q[entry]    <= 1'b0;
-        need_look2_q[entry]  <= 1'b0;
-        need_data_q[entry]   <= 1'b0;
-        need_wpad_q[entry]   <= 1'b0;
-        wtag_due_q[entry]    <= 1'b0;
-        need_mwr_q[entry]    <= 1'b0;
-        mac_sent_q[entry]    <= 1'b0;
-        released_q[entry]    <= 1'b0;
+        prog_q[entry] <= '0;
       end else if (ar_hit || aw_hit) begin
-        joined_q[entry]      <= ar_hit;
-        full_q[entry]        <= 1'b0;
-        issued_q[entry]      <= 1'b0;
-        phase2_q[entry]      <= 1'b0;
-        zero_q[entry]        <= 1'b0;
-        fail_q[entry]        <= 1'b0;
-        code_q[entry]        <= ERR_NONE;
-        node_q[entry]        <= 1'b0;
-        level_q[entry]       <= '0;
-        tweak_asked_q[entry] <= !(aw_hit ? aw_refused : ar_refused) && !failmode;
-        tweak_taken_q[entry] <= 1'b0;
-        tweak_done_q[entry]  <= 1'b0;
-        look_due_q[entry]    <= 1'b0;
-        need_rcmd_q[entry]   <= 1'b0;
-        data_due_q[entry]    <= '0;
-        mac_due_q[entry]     <= 1'b0;
-        plain_due_q[entry]   <= '0;
-        rtag_due_q[entry]    <= 1'b0;
-        need_rpad_q[entry]   <= 1'b0;
-        mem_err_q[entry]     <= 1'b0;
-        verified_q[entry]    <= 1'b0;
-        need_look2_q[entry]  <= 1'b0;
-        need_data_q[entry]   <= 1'b0;
-        need_wpad_q[entry]   <= 1'b0;
-        wtag_due_q[entry]    <= 1'b0;
-        need_mwr_q[entry]    <= 1'b0;
-        mac_sent_q[entry]    <= 1'b0;
-        released_q[entry]    <= 1'b0;
+        prog_q[entry]             <= '0;
+        prog_q[entry].joined      <= ar_hit;
+        prog_q[entry].tweak_asked <= !(aw_hit ? aw_refused : ar_refused) && !failmode;
       end else begin
 
         // W and issue
         if (wlast_valid && (wlast_tag == TAG)) begin
-          joined_q[entry] <= 1'b1;
-          full_q[entry]   <= wlast_full;
+          prog_q[entry].joined <= 1'b1;
+          prog_q[entry].full   <= wlast_full;
         end
         if (issue_valid && (issue_tag == TAG)) begin
-          issued_q[entry]   <= 1'b1;
-          look_due_q[entry] <= 1'b1;
+          prog_q[entry].issued   <= 1'b1;
+          prog_q[entry].look_due <= 1'b1;
         end
         if (look2_valid && (look2_tag == TAG)) begin
-          phase2_q[entry]     <= 1'b1;
-          look_due_q[entry]   <= 1'b1;
-          need_look2_q[entry] <= 1'b0;
+          prog_q[entry].phase2     <= 1'b1;
+          prog_q[entry].look_due   <= 1'b1;
+          prog_q[entry].need_look2 <= 1'b0;
         end
 
         // Lookup result. A failed lookup of a partial write's first phase at
         // CTR_MAX is refused at once, so no memory access is made.
         if (res_hit) begin
-          look_due_q[entry] <= 1'b0;
+          prog_q[entry].look_due <= 1'b0;
           if (!failmode) begin
             if (res_q.status != TREE_OK) begin
-              fail_q[entry] <= 1'b1;
-              code_q[entry]  <= (res_q.status == TREE_COUNTER) ? ERR_COUNTER :
+              prog_q[entry].fail <= 1'b1;
+              prog_q[entry].code  <= (res_q.status == TREE_COUNTER) ? ERR_COUNTER :
                   (res_q.status == TREE_NODE_MAC) ? ERR_NODE_MAC : ERR_MEM_READ;
-              node_q[entry] <= (res_q.status != TREE_COUNTER);
-              level_q[entry] <= res_q.level;
+              prog_q[entry].node <= (res_q.status != TREE_COUNTER);
+              prog_q[entry].level <= res_q.level;
             end else if (read_phase) begin
               ctr_q[entry] <= res_q.counter;
               if (write_q[entry] && res_max) begin
-                fail_q[entry] <= 1'b1;
-                code_q[entry] <= ERR_COUNTER;
+                prog_q[entry].fail <= 1'b1;
+                prog_q[entry].code <= ERR_COUNTER;
               end else if (res_zero) begin
-                zero_q[entry]       <= 1'b1;
-                need_look2_q[entry] <= write_q[entry];
+                prog_q[entry].zero       <= 1'b1;
+                prog_q[entry].need_look2 <= write_q[entry];
               end else begin
-                need_rcmd_q[entry] <= 1'b1;
+                prog_q[entry].need_rcmd <= 1'b1;
               end
             end else begin
-              ctr_q[entry]       <= res_q.counter;
-              need_data_q[entry] <= 1'b1;
+              ctr_q[entry]            <= res_q.counter;
+              prog_q[entry].need_data <= 1'b1;
             end
           end
         end
 
         // Tweak
         if ((rd_tweak_take && (rd_tweak_tag == TAG)) || (wr_tweak_take && (wr_tweak_tag == TAG))) begin
-          tweak_taken_q[entry] <= 1'b1;
+          prog_q[entry].tweak_taken <= 1'b1;
         end
         if (tweak_done_valid && !zeroize && (tweak_done_tag == TAG)) begin
-          tweak_done_q[entry] <= tweak_asked_q[entry];
+          prog_q[entry].tweak_done <= prog_q[entry].tweak_asked;
         end
 
         // Line and MAC reads
-        if (rcmd_pick && (rcmd_pick_tag == TAG)) need_rcmd_q[entry] <= 1'b0;
+        if (rcmd_pick && (rcmd_pick_tag == TAG)) prog_q[entry].need_rcmd <= 1'b0;
         if (rcmd_data_take && (rcmd_take_tag == TAG)) begin
-          data_due_q[entry]  <= 3'd4;
-          plain_due_q[entry] <= 3'd4;
-          rtag_due_q[entry]  <= 1'b1;
-          need_rpad_q[entry] <= 1'b1;
+          prog_q[entry].data_due  <= 3'd4;
+          prog_q[entry].plain_due <= 3'd4;
+          prog_q[entry].rtag_due  <= 1'b1;
+          prog_q[entry].need_rpad <= 1'b1;
         end else begin
-          if (rbeat_hit && (rbeat_kind == MEM_DATA) && (data_due_q[entry] != '0)) begin
-            data_due_q[entry] <= data_due_q[entry] - 3'd1;
+          if (rbeat_hit && (rbeat_kind == MEM_DATA) && (prog_q[entry].data_due != '0)) begin
+            prog_q[entry].data_due <= prog_q[entry].data_due - 3'd1;
           end
-          if (plain_valid && !zeroize && (plain_tag == TAG) && (plain_due_q[entry] != '0)) begin
-            plain_due_q[entry] <= plain_due_q[entry] - 3'd1;
+          if (plain_valid && !zeroize && (plain_tag == TAG) && (prog_q[entry].plain_due != '0)) begin
+            prog_q[entry].plain_due <= prog_q[entry].plain_due - 3'd1;
           end
-          if (rtag_valid && !zeroize && (rtag_tag == TAG)) rtag_due_q[entry] <= 1'b0;
-          if (rpad_take && (rpad_tag == TAG)) need_rpad_q[entry] <= 1'b0;
+          if (rtag_valid && !zeroize && (rtag_tag == TAG)) prog_q[entry].rtag_due <= 1'b0;
+          if (rpad_take && (rpad_tag == TAG)) prog_q[entry].need_rpad <= 1'b0;
         end
         if (rcmd_mac_take && (rcmd_take_tag == TAG)) begin
-          mac_due_q[entry] <= 1'b1;
+          prog_q[entry].mac_due <= 1'b1;
         end else if (rbeat_hit && (rbeat_kind == MEM_MAC)) begin
-          mac_due_q[entry] <= 1'b0;
+          prog_q[entry].mac_due <= 1'b0;
         end
 
         // A memory error outranks a MAC failure
         if (rbeat_hit && rbeat_error && !failmode &&
-            (((rbeat_kind == MEM_DATA) && (data_due_q[entry] != '0)) ||
-             ((rbeat_kind == MEM_MAC) && mac_due_q[entry]))) begin
-          mem_err_q[entry] <= 1'b1;
-          fail_q[entry]    <= 1'b1;
-          code_q[entry]    <= ERR_MEM_READ;
-          node_q[entry]    <= 1'b0;
+            (((rbeat_kind == MEM_DATA) && (prog_q[entry].data_due != '0)) ||
+             ((rbeat_kind == MEM_MAC) && prog_q[entry].mac_due))) begin
+          prog_q[entry].mem_err <= 1'b1;
+          prog_q[entry].fail    <= 1'b1;
+          prog_q[entry].code    <= ERR_MEM_READ;
+          prog_q[entry].node    <= 1'b0;
         end
 
-        if (cmp_hit && !zeroize && !fail_q[entry] && !mem_err_q[entry] && !failmode) begin
+        if (cmp_hit && !zeroize && !prog_q[entry].fail && !prog_q[entry].mem_err && !failmode) begin
           if (cmp_pass) begin
-            verified_q[entry]   <= 1'b1;
-            need_look2_q[entry] <= write_q[entry];
+            prog_q[entry].verified   <= 1'b1;
+            prog_q[entry].need_look2 <= write_q[entry];
           end else begin
-            fail_q[entry] <= 1'b1;
-            code_q[entry] <= ERR_DATA_MAC;
-            node_q[entry] <= 1'b0;
+            prog_q[entry].fail <= 1'b1;
+            prog_q[entry].code <= ERR_DATA_MAC;
+            prog_q[entry].node <= 1'b0;
           end
         end
 
         // Line write
         if (data_start && (data_tag == TAG)) begin
-          need_data_q[entry] <= 1'b0;
-          need_wpad_q[entry] <= 1'b1;
-          wtag_due_q[entry]  <= 1'b1;
+          prog_q[entry].need_data <= 1'b0;
+          prog_q[entry].need_wpad <= 1'b1;
+          prog_q[entry].wtag_due  <= 1'b1;
         end
-        if (wpad_take && (wpad_tag == TAG)) need_wpad_q[entry] <= 1'b0;
-        if (wtag_valid && !zeroize && (wtag_tag == TAG) && wtag_due_q[entry]) begin
-          wtag_due_q[entry] <= 1'b0;
-          need_mwr_q[entry] <= 1'b1;
+        if (wpad_take && (wpad_tag == TAG)) prog_q[entry].need_wpad <= 1'b0;
+        if (wtag_valid && !zeroize && (wtag_tag == TAG) && prog_q[entry].wtag_due) begin
+          prog_q[entry].wtag_due <= 1'b0;
+          prog_q[entry].need_mwr <= 1'b1;
         end
-        if (mwr_pick && (mwr_pick_tag == TAG)) need_mwr_q[entry] <= 1'b0;
-        if (mwr_take && (mwr_take_tag == TAG)) mac_sent_q[entry] <= 1'b1;
+        if (mwr_pick && (mwr_pick_tag == TAG)) prog_q[entry].need_mwr <= 1'b0;
+        if (mwr_take && (mwr_take_tag == TAG)) prog_q[entry].mac_sent <= 1'b1;
 
         // Release
-        if (rel_done && (rel_done_tag == TAG)) released_q[entry] <= 1'b1;
+        if (rel_done && (rel_done_tag == TAG)) prog_q[entry].released <= 1'b1;
       end
     end
 
     // Entry view
-    assign rel_ready[entry] = refused_q[entry] || failmode || fail_q[entry] || zero_q[entry] ||
-        (verified_q[entry] && (plain_due_q[entry] == '0));
-    assign rel_fail[entry] = fail_q[entry];
-    assign rel_zero[entry] = zero_q[entry];
-    assign ent_code[entry] = code_q[entry];
-    assign ent_node[entry] = node_q[entry];
-    assign ent_level[entry] = level_q[entry];
+    assign rel_ready[entry] = refused_q[entry] || failmode || prog_q[entry].fail || prog_q[entry].zero ||
+        (prog_q[entry].verified && (prog_q[entry].plain_due == '0));
+    assign rel_fail[entry] = prog_q[entry].fail;
+    assign rel_zero[entry] = prog_q[entry].zero;
+    assign ent_code[entry] = prog_q[entry].code;
+    assign ent_node[entry] = prog_q[entry].node;
+    assign ent_level[entry] = prog_q[entry].level;
     assign ent_line[entry] = line_q[entry];
     assign ent_ctr[entry] = ctr_q[entry];
     assign ent_rec[entry] = rec_q[entry];
-    assign ent_verified[entry] = verified_q[entry];
-    assign ent_plain_done[entry] = (plain_due_q[entry] == '0);
+    assign ent_verified[entry] = prog_q[entry].verified;
+    assign ent_plain_done[entry] = (prog_q[entry].plain_due == '0);
+    assign ent_issued[entry] = prog_q[entry].issued;
+    assign ent_full[entry] = prog_q[entry].full;
+    assign ent_zero[entry] = prog_q[entry].zero;
+    assign hz_active[entry] = busy_q[entry] && prog_q[entry].issued && !refused_q[entry];
 
     // Wants of the job and command stages
     // A result that asks for the line read is offered to the read command
     // stage in its own cycle
     assign res_rcmd = res_hit && !failmode && (res_q.status == TREE_OK) && read_phase &&
         !res_zero && !(write_q[entry] && res_max);
-    assign rcmd_want[entry] = busy_q[entry] && (need_rcmd_q[entry] || res_rcmd) &&
-        tweak_taken_q[entry] && !failmode;
-    assign rpad_want[entry] = busy_q[entry] && need_rpad_q[entry] && !zeroize;
-    assign look2_want[entry] = busy_q[entry] && need_look2_q[entry] && !fail_q[entry] && !failmode;
-    assign data_want[entry] = busy_q[entry] && need_data_q[entry] && tweak_done_q[entry] &&
-        (plain_due_q[entry] == '0) && !failmode;
-    assign wpad_want[entry] = busy_q[entry] && need_wpad_q[entry] && !zeroize;
-    assign mwr_want[entry] = busy_q[entry] && need_mwr_q[entry] && !failmode;
+    assign rcmd_want[entry] = busy_q[entry] && (prog_q[entry].need_rcmd || res_rcmd) &&
+        prog_q[entry].tweak_taken && !failmode;
+    assign rpad_want[entry] = busy_q[entry] && prog_q[entry].need_rpad && !zeroize;
+    assign look2_want[entry] = busy_q[entry] && prog_q[entry].need_look2 && !prog_q[entry].fail && !failmode;
+    assign data_want[entry] = busy_q[entry] && prog_q[entry].need_data && prog_q[entry].tweak_done &&
+        (prog_q[entry].plain_due == '0) && !failmode;
+    assign wpad_want[entry] = busy_q[entry] && prog_q[entry].need_wpad && !zeroize;
+    assign mwr_want[entry] = busy_q[entry] && prog_q[entry].need_mwr && !failmode;
 
   end
 
-  assign busy       = busy_q;
-  assign hz_active  = busy_q & issued_q & ~refused_q;
-  assign ent_issued = issued_q;
-  assign ent_write  = write_q;
-  assign ent_full   = full_q;
-  assign ent_zero   = zero_q;
+  assign busy      = busy_q;
+  assign ent_write = write_q;
+
 
   // ==========================================================================
   // Write hand-over
