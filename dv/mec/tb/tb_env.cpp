@@ -230,6 +230,7 @@ bool Env::chance(double probability) {
 void Env::reset(int cycles, const std::function<void()>& before_release) {
   in_reset_ = true;
   top_->rst_n = 0;
+  key_ready_seen_ = false;
   for (auto& entry : requests_) {
     if (!entry.second.modelled) entry.second.dropped = true;
   }
@@ -257,6 +258,7 @@ void Env::reset(int cycles, const std::function<void()>& before_release) {
   zeroize_effect_cycle = 0;
   std::fill(std::begin(extra_errors_), std::end(extra_errors_), 0);
   extra_reads_ = extra_writes_ = 0;
+  extra_irq_ = 0;
   reads_answered = writes_answered = 0;
   shadow_.clear();
   layout_ = Layout{};
@@ -385,6 +387,12 @@ void Env::step() {
     power_up_ = false;
   } else {
     check_host_outputs(cycle_ + 1);
+    if (top_->key_ready) {
+      key_ready_seen_ = true;
+    } else if (key_ready_seen_) {
+      fail("key_ready low after it rose");
+      key_ready_seen_ = false;
+    }
   }
   if (sample_hook) sample_hook();
 
@@ -1038,6 +1046,21 @@ bool Env::flush(uint64_t max_cycles) {
   return run_until([this] { return order_.empty(); }, 100000);
 }
 
+uint32_t Env::flush_to_end(uint64_t max_cycles) {
+  reg_write(kRegCmd, kCmdFlush);
+  const uint64_t end = cycle_ + max_cycles;
+  while (cycle_ < end && !stopped_) {
+    const uint32_t state = reg_read(kRegState) & 7;
+    if (state != kStateFlush) {
+      run_until([this] { return order_.empty(); }, 100000);
+      return state;
+    }
+    run_cycles(16);
+  }
+  fail("FLUSH did not end within %llu cycles", static_cast<unsigned long long>(max_cycles));
+  return kStateFlush;
+}
+
 void Env::zeroize(bool wait) {
   reg_write(kRegCmd, kCmdZeroize);
   if (!wait) return;
@@ -1063,7 +1086,9 @@ void Env::start_zeroize(uint32_t data, uint64_t effect) {
     }
     HostRequest& request = requests_.at(event.serial);
     if (request.done && request.done_cycle < effect) {
-      if (request.outside_model) {
+      if (request.judged) {
+        judge_override(request);
+      } else if (request.outside_model) {
         judge_outside(request);
       } else {
         model_request(request);
@@ -1218,7 +1243,9 @@ void Env::process_order() {
     if (event.type == Event::kRequest) {
       HostRequest& request = requests_.at(event.serial);
       if (!request.done) return;
-      if (request.outside_model) {
+      if (request.judged) {
+        judge_override(request);
+      } else if (request.outside_model) {
         judge_outside(request);
       } else {
         model_request(request);
@@ -1377,6 +1404,27 @@ void Env::judge_outside(HostRequest& request) {
   ++extra_errors_[kErrState];
 }
 
+void Env::judge_override(HostRequest& request) {
+  request.modelled = true;
+  ++responses_checked;
+  bool ok = true;
+  if (!request.write) {
+    ++extra_reads_;
+    for (const ReadBeat& beat : request.got_beats) ok = ok && beat.resp == kRespSlverr && all_zero(beat.data);
+  } else {
+    ++extra_writes_;
+    ok = request.got_resp == kRespSlverr;
+  }
+  if (!ok) {
+    const ReadBeat first = request.got_beats.empty() ? ReadBeat{} : request.got_beats[0];
+    fail("%s answered %s %s, expected SLVERR with zeros and %s", request.str().c_str(),
+         resp_name(request.write ? request.got_resp : first.resp), request.write ? "" : hex(first.data.data(), 16).c_str(),
+         err_name(request.judged_error));
+  }
+  if (request.judged_error > 0 && request.judged_error < 10) ++extra_errors_[request.judged_error];
+  extra_irq_ |= request.judged_irq;
+}
+
 // ============================================================================
 // Attacker and memory errors
 // ============================================================================
@@ -1408,6 +1456,32 @@ void Env::apply_patch(const mec::Patch& patch) {
       if (piece.second.known >> byte & 1) memory_.image.write(piece.first + byte, &piece.second.bytes[byte], 1);
     }
   }
+}
+
+bool Env::plant_line_counter(uint64_t line, uint64_t counter, const LineBytes& plaintext) {
+  mec::Line bytes;
+  std::memcpy(bytes.data(), plaintext.data(), 64);
+  const mec::Patch patch = model_.forge_line_counter(line, counter, bytes);
+  if (patch.empty()) {
+    fail("test error: the model built no image for line %llu", static_cast<unsigned long long>(line));
+    return false;
+  }
+  apply_patch(patch);
+  image_.set_line_count(line, counter);
+  shadow_[line] = plaintext;
+  return true;
+}
+
+bool Env::plant_parent_counter(int level, uint64_t node, uint64_t counter) {
+  const mec::Patch patch = model_.forge_parent_counter(mec::NodeId{level, node}, counter);
+  if (patch.empty()) {
+    fail("test error: the model built no image for node %llu of level %d", static_cast<unsigned long long>(node),
+         level);
+    return false;
+  }
+  apply_patch(patch);
+  image_.set_node_count(level, node, counter);
+  return true;
 }
 
 void Env::arm_fault(int kind, bool write, uint64_t address, bool persistent, uint8_t resp) {
@@ -1524,10 +1598,11 @@ void Env::check_registers() {
     }
     if (item.address == kRegCntReads) extra = extra_reads_;
     if (item.address == kRegCntWrites) extra = extra_writes_;
-    if (item.address == kRegIrqStatus && extra_total != 0) {
-      expect.min |= kIrqError;
-      expect.max |= kIrqError;
-      expect.value |= kIrqError;
+    if (item.address == kRegIrqStatus) {
+      const uint32_t extra_bits = extra_irq_ | (extra_total != 0 ? kIrqError : 0u);
+      expect.min |= extra_bits;
+      expect.max |= extra_bits;
+      expect.value |= extra_bits;
     }
     expect.min += extra;
     expect.max += extra;

@@ -123,6 +123,12 @@ struct HostRequest {
   bool dropped = false;  // lost to a reset
   bool modelled = false; // passed through the model
   bool outside_model = false;  // joined while INIT ran, judged by the harness
+  // Set by a test where the model cannot know the outcome (an attack on an
+  // evicted node): SLVERR with zeros, the error code raised and IRQ_STATUS
+  // bits set by it
+  bool judged = false;
+  int judged_error = 0;
+  uint32_t judged_irq = 0;
 
   // Prediction
   std::vector<ReadBeat> expect_beats;
@@ -230,6 +236,8 @@ class Env {
   bool start(const Layout& layout, bool k256, bool lock_on_fail = false);
   // CMD FLUSH, then waits for FLUSH_DONE
   bool flush(uint64_t max_cycles = 1000000);
+  // CMD FLUSH that may end in LOCKED; returns the state it ends in
+  uint32_t flush_to_end(uint64_t max_cycles = 1000000);
   // CMD ZEROIZE, then waits for STATE OFF
   void zeroize(bool wait = true);
   uint32_t state() { return reg_read(kRegState) & 7; }
@@ -261,6 +269,10 @@ class Env {
   void flip_bit(uint64_t address, int bit);
   void swap(uint64_t first, uint64_t second, size_t length);
   void apply_patch(const mec::Patch& patch);
+  // Images built by the model: a line at a counter with its plaintext, and a
+  // node's parent counter. Both need the nodes involved uncached.
+  bool plant_line_counter(uint64_t line, uint64_t counter, const LineBytes& plaintext);
+  bool plant_parent_counter(int level, uint64_t node, uint64_t counter);
   void arm_fault(int kind, bool write, uint64_t address, bool persistent = false,
                  uint8_t resp = kRespSlverr);
   void clear_faults();
@@ -325,6 +337,7 @@ class Env {
   void process_order();
   void model_request(HostRequest& request);
   void judge_outside(HostRequest& request);
+  void judge_override(HostRequest& request);
   void model_event(const Event& event);
   void apply_reg_write(uint32_t address, uint32_t data, uint64_t effect);
   void start_zeroize(uint32_t data, uint64_t effect);
@@ -344,6 +357,7 @@ class Env {
   bool in_reset_ = false;
   bool power_up_ = true;
   uint64_t release_cycle_ = 0;
+  bool key_ready_seen_ = false;
 
   MemorySlave memory_;
   ImageCheck image_;
@@ -360,6 +374,7 @@ class Env {
   uint32_t extra_errors_[10] = {};  // errors of bursts judged outside the model
   uint32_t extra_reads_ = 0;
   uint32_t extra_writes_ = 0;
+  uint32_t extra_irq_ = 0;
   bool memory_quiet_ = true;  // no memory transaction may start
   bool state_off_ = true;     // the block is OFF as far as the harness knows
   bool key_loaded_[4] = {};   // loaded since reset, zeroize or accepted INIT
