@@ -2,8 +2,10 @@
 # Makefile : lint, elaboration, tests and synthesis of Addison-CTE
 # ============================================================================
 
-# Two blocks share this repository and rtl/common: the record engine (cte)
-# and the DEFLATE engine (dfl). BLOCK picks one of them; the default runs both.
+# Three blocks share this repository and rtl/common: the record engine (cte),
+# the DEFLATE engine (dfl) and the memory-encryption controller (mec). BLOCK
+# picks one of them; the default runs the record engine and the DEFLATE
+# engine, and the memory-encryption controller runs with BLOCK=mec.
 BLOCK      ?= all
 BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl,$(BLOCK))
 BUILDS     := default min
@@ -24,13 +26,20 @@ dfl_WAIVE    := rtl/dfl/lint_waivers.vlt
 dfl_UNITS    := ade_dfl_ctl ade_dfl_match ade_dfl_blk ade_dfl_tree ade_dfl_enc ade_dfl_dec \
                 ade_dfl_copy
 
+mec_TOP      := ade_mec_top
+mec_BUILD_F   = rtl/build_mec_$(1).f
+mec_DESIGN_F := rtl/ade_mec.f
+mec_SIM_F    := rtl/ade_mec_sim.f
+mec_WAIVE    := rtl/mec/lint_waivers.vlt
+mec_UNITS    := ade_mec_ctl ade_mec_host ade_mec_req ade_mec_xts ade_mec_mac ade_mec_tree ade_mec_mem
+
 SLANG_OPTS := rtl/lint_slang.f
 
 include tools/tools.mk
 
 export SIM SIM_VERILATE
 
-.PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl synth mutants help \
+.PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl test-mec synth mutants help \
         format format-check
 
 all: lint elab test
@@ -44,7 +53,7 @@ help:
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
 	@echo "make equiv-rtl UNIT=name REF=rev   UNIT from the RTL of REF against the work tree"
-	@echo "BLOCK=cte or BLOCK=dfl    limits lint, elab, test and synth to one block"
+	@echo "BLOCK=cte, dfl or mec     limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -147,6 +156,11 @@ test-dfl:
 	  test -f dv/dfl/unit/$$bench/Makefile || { echo "test: dv/dfl/unit/$$bench is missing"; exit 1; }; \
 	  $(MAKE) -C dv/dfl/unit/$$bench test || exit 1; \
 	done
+
+test-mec:
+	@test -f dv/mec/Makefile || { echo "test: dv/mec/Makefile is missing"; exit 1; }
+	$(MAKE) -C dv/mec test
+	$(MAKE) -C dv/mec test-min
 
 # ----------------------------------------------------------------------------
 # Synthesis

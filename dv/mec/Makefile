@@ -60,9 +60,11 @@ RUN_TESTS   := python3 $(DV_DIR)/run_tests.py \
 # Targets
 # ============================================================================
 
-.PHONY: all tb test test-long test-min clean
+.PHONY: all tb model test test-long test-min clean
 
 all: tb model
+
+model: $(MEC_MODEL_BIN)
 
 tb:
 	@mkdir -p $(BUILD_DIR)
