@@ -264,27 +264,26 @@ void ImageCheck::on_write(uint64_t address, const std::vector<std::array<uint8_t
   }
 
   if (area == Layout::kMac) {
-    // One beat whose strobes cover the line's 8 MAC bytes
+    // One beat at the 16-byte block of the MAC, whose strobes name the line:
+    // bytes 0 to 7 for the even line of the block, 8 to 15 for the odd one
     const uint64_t beat_base = address & ~uint64_t{15};
-    const int offset = static_cast<int>(layout_.mac_address(index) - beat_base);
-    if (data.size() != 1 || offset < 0 || offset > 8) {
-      fail("cycle %llu: MAC write of line %llu is %zu beats at 0x%010llx", at, static_cast<unsigned long long>(index),
-           data.size(), static_cast<unsigned long long>(address));
+    const uint16_t strobe = strobes.empty() ? 0 : strobes[0];
+    if (data.size() != 1 || (strobe != 0x00ff && strobe != 0xff00)) {
+      fail("cycle %llu: MAC write at 0x%010llx is %zu beats with strobes 0x%04x", at,
+           static_cast<unsigned long long>(address), data.size(), strobe);
       return;
     }
-    if (strobes[0] != (0xffu << offset)) {
-      fail("cycle %llu: MAC write of line %llu with strobes 0x%04x, expected 0x%04x", at,
-           static_cast<unsigned long long>(index), strobes[0], 0xffu << offset);
-    }
-    Pending& pending = pending_[index];
+    const int offset = strobe == 0xff00 ? 8 : 0;
+    const uint64_t line = (beat_base + static_cast<uint64_t>(offset) - layout_.meta_base) / 8;
+    Pending& pending = pending_[line];
     if (pending.have_mac) {
       fail("cycle %llu: second MAC write of line %llu before its data write", at,
-           static_cast<unsigned long long>(index));
+           static_cast<unsigned long long>(line));
     }
     pending.have_mac = true;
     std::memcpy(pending.mac.data(), data[0].data() + offset, kDataMacBytes);
     pending.cycle = cycle;
-    if (pending.have_data) check_pair(index, pending);
+    if (pending.have_data) check_pair(line, pending);
     return;
   }
 
