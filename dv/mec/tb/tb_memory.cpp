@@ -23,6 +23,17 @@ uint64_t mix(uint64_t value) {
   return value ^ (value >> 31);
 }
 
+MemoryAccess make_access(uint64_t cycle, bool write, uint8_t id, uint64_t address, int beats, uint8_t resp) {
+  MemoryAccess access;
+  access.cycle = cycle;
+  access.write = write;
+  access.id = id;
+  access.address = address;
+  access.beats = beats;
+  access.resp = resp;
+  return access;
+}
+
 const char* kind_name(int kind) {
   static const char* const names[] = {"data", "MAC", "node", "kind 3"};
   return names[kind & 3];
@@ -292,14 +303,7 @@ uint8_t MemorySlave::match_fault(bool write, uint8_t id, uint64_t address, int b
     if (address > fault.last || address + 16 * static_cast<uint64_t>(beats) - 1 < fault.first) continue;
     --fault.count;
     ++fault.hits;
-    MemoryAccess access;
-    access.cycle = cycle;
-    access.write = write;
-    access.id = id;
-    access.address = address;
-    access.beats = beats;
-    access.resp = fault.resp;
-    fault_log_.push_back(access);
+    fault_log_.push_back(make_access(cycle, write, id, address, beats, fault.resp));
     return fault.resp;
   }
   return kRespOkay;
@@ -415,16 +419,7 @@ MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t a
     ++writes_taken[id >> 6];
   }
   last_activity = cycle;
-  if (log_accesses) {
-    MemoryAccess access;
-    access.cycle = cycle;
-    access.write = write;
-    access.id = id;
-    access.address = address;
-    access.beats = beats;
-    access.resp = transaction.resp;
-    accesses_.push_back(access);
-  }
+  if (log_accesses) accesses_.push_back(make_access(cycle, write, id, address, beats, transaction.resp));
   transactions_.push_back(std::move(entry));
 
   if (!write && (id >> 6) == kKindData) resolve_mac_reads(transaction);
