@@ -4,8 +4,7 @@
 
 # Three blocks share this repository and rtl/common: the record engine (cte),
 # the DEFLATE engine (dfl) and the memory-encryption controller (mec). BLOCK
-# picks one of them; the default runs the record engine and the DEFLATE
-# engine, and the memory-encryption controller runs with BLOCK=mec.
+# picks one of them; the default runs the record engine and the DEFLATE engine.
 BLOCK      ?= all
 BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl,$(BLOCK))
 BUILDS     := default min
@@ -31,7 +30,8 @@ mec_BUILD_F   = rtl/build_mec_$(1).f
 mec_DESIGN_F := rtl/ade_mec.f
 mec_SIM_F    := rtl/ade_mec_sim.f
 mec_WAIVE    := rtl/mec/lint_waivers.vlt
-mec_UNITS    := ade_mec_ctl ade_mec_host ade_mec_req ade_mec_xts ade_mec_mac ade_mec_tree ade_mec_mem
+mec_UNITS    := ade_mec_ctl ade_mec_host ade_mec_req ade_mec_xts ade_mec_mac ade_mec_tree \
+                ade_mec_mem
 
 SLANG_OPTS := rtl/lint_slang.f
 
@@ -40,7 +40,7 @@ include tools/tools.mk
 export SIM SIM_VERILATE
 
 .PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl test-mec synth mutants help \
-        format format-check
+        format format-check model
 
 all: lint elab test
 
@@ -53,6 +53,7 @@ help:
 	@echo "make synth [UNIT=name]    slow-corner synthesis at 480 MHz, worst slack per unit"
 	@echo "make mutants              every row of the mutant table against its test"
 	@echo "make equiv-rtl UNIT=name REF=rev   UNIT from the RTL of REF against the work tree"
+	@echo "make model                Murphi models of the memory-encryption controller (not in CI)"
 	@echo "BLOCK=cte, dfl or mec     limits lint, elab, test and synth to one block"
 
 # ----------------------------------------------------------------------------
@@ -179,6 +180,7 @@ synth:
 	  rm -f $(SYNTH_DIR)/$$top.slack; \
 	  echo "synth: $$top"; \
 	  case $$top in ade_dfl_*) build_f=$(call dfl_BUILD_F,default); design_f=$(dfl_DESIGN_F);; \
+	    ade_mec_*) build_f=$(call mec_BUILD_F,default); design_f=$(mec_DESIGN_F);; \
 	    *) build_f=$(call cte_BUILD_F,default); design_f=$(cte_DESIGN_F);; esac; \
 	  $(call synth_cmd,$$top,$$build_f,$$design_f,$(SYNTH_DIR)) || \
 	    { echo "synth: $$top failed, see $(SYNTH_DIR)/$$top.log"; status=1; }; \
@@ -367,3 +369,41 @@ equiv-rtl:
 
 coverage:
 	$(MAKE) -C dv/coverage COV_BLOCKS="$(BLOCK_LIST)"
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+
+# Each Murphi model of model/ is translated by rumur, compiled and checked,
+# with five minutes per model. An error, a deadlock, a failed liveness check
+# or a time-out fails the target. MODEL_DIR must lie outside the repository.
+MODEL_DIR     ?= /tmp/ade_build/model
+MODELS        := mec_ctr mec_msg
+MODEL_TIMEOUT := 300
+
+.PHONY: model
+
+model:
+	@mkdir -p $(MODEL_DIR)
+	@status=0; \
+	for name in $(MODELS); do \
+	  echo "model: $$name"; \
+	  rm -f $(MODEL_DIR)/$$name.summary; \
+	  rumur --quiet --output $(MODEL_DIR)/$$name.c model/$$name.m && \
+	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread || \
+	    { echo "model: $$name does not build"; status=1; continue; }; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  explored=$$(sed -n -E 's/^[[:space:]]*([0-9]+ states, [0-9]+ rules fired).*/\1/p' \
+	    $(MODEL_DIR)/$$name.log | tail -n 1); \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "model: $$name timed out after $(MODEL_TIMEOUT) s"; status=1; \
+	  elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$$name.log; then \
+	    echo "model: $$name failed, see $(MODEL_DIR)/$$name.log"; status=1; \
+	  else \
+	    printf '%-8s %s, %s s\n' $$name "$$explored" $$seconds | \
+	      tee $(MODEL_DIR)/$$name.summary; \
+	  fi; \
+	done; \
+	exit $$status
