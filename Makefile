@@ -39,7 +39,7 @@ include tools/tools.mk
 
 export SIM SIM_VERILATE
 
-.PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl synth mutants help \
+.PHONY: all lint lint-verilator lint-slang elab test test-cte test-dfl test-mec synth mutants help \
         format format-check model
 
 all: lint elab test
@@ -157,6 +157,11 @@ test-dfl:
 	  test -f dv/dfl/unit/$$bench/Makefile || { echo "test: dv/dfl/unit/$$bench is missing"; exit 1; }; \
 	  $(MAKE) -C dv/dfl/unit/$$bench test || exit 1; \
 	done
+
+test-mec:
+	@test -f dv/mec/Makefile || { echo "test: dv/mec/Makefile is missing"; exit 1; }
+	$(MAKE) -C dv/mec test
+	$(MAKE) -C dv/mec test-min
 
 # ----------------------------------------------------------------------------
 # Synthesis
