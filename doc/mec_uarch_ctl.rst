@@ -37,7 +37,10 @@ error raised in the cycle of ERR_CLEAR is logged and counted afresh, a
 traffic event in the cycle of an accepted INIT leaves its counter at 1, and
 an interrupt event wins over a write-one-to-clear of its bit. A counter clear
 selects after the adder, so the command decode does not feed the 32-bit
-add.
+add. CNT_READS and CNT_WRITES step on ``host_ctl_read_done`` and
+``host_ctl_write_done`` from the host port, in the cycle the host takes the
+burst's last R beat or its B, so a read of either in that cycle returns the
+count before it.
 
 Key Store and INIT Admission
 ----------------------------

@@ -98,7 +98,13 @@ R and B come from the request unit in order and leave through their skid
 buffers. From the cycle ``ctl_zeroize`` rises, a response still in a skid
 buffer leaves as SLVERR with zero data, so no plaintext and no OKAY leaves
 after the command. A beat that is still waiting when the zeroize ends keeps
-that form until it is taken, marked by one flop per channel. The payload of a
+that form until it is taken, marked by one flop per channel.
+
+The traffic counters of the control unit count bursts where the host takes
+their response. ``host_ctl_read_done`` pulses in the cycle the last R beat of
+a burst is taken and ``host_ctl_write_done`` in the cycle a B is taken,
+whatever the response. Both are combinational from ``host_rready`` and
+``host_bready``, and feed only the enables of the two counters. The payload of a
 waiting beat changes only in the cycle a zeroize starts. Note that the data
 flops of the R skid buffer keep the last parked beat until another beat is
 parked. That beat is never sent again and no port reads it, but a zeroize does

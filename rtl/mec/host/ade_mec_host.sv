@@ -73,10 +73,12 @@ module ade_mec_host
     output logic        req_host_b_ready,
     input  host_bresp_t req_host_b,
 
-    // Errors
+    // Errors and answered bursts
     output logic       host_ctl_err_valid,
     output err_event_t host_ctl_err,
-    output logic       host_ctl_decerr
+    output logic       host_ctl_decerr,
+    output logic       host_ctl_read_done,
+    output logic       host_ctl_write_done
 );
 
   // ==========================================================================
@@ -679,8 +681,12 @@ module ade_mec_host
     end
   end
 
-  assign host_ctl_err_valid = err_valid_q;
-  assign host_ctl_err       = err_q;
-  assign host_ctl_decerr    = decerr_q;
+  assign host_ctl_err_valid  = err_valid_q;
+  assign host_ctl_err        = err_q;
+  assign host_ctl_decerr     = decerr_q;
+
+  // Traffic counts, in the cycle the last R beat or the B is taken
+  assign host_ctl_read_done  = r_response;
+  assign host_ctl_write_done = b_response;
 
 endmodule
