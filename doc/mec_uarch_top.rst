@@ -10,6 +10,11 @@ the integrator. The build is chosen by the defines of
 ``rtl/ade_mec.f`` (synthesizable units) or ``rtl/ade_mec_sim.f`` (units,
 macro models and checkers).
 
+The traffic counts CNT_READS and CNT_WRITES and the DECERR event reach the
+control unit from the host port, where the host takes the response. The
+request unit's ``req_ctl_decerr``, ``req_ctl_read_done`` and
+``req_ctl_write_done`` are left open, with a lint waiver at the instance.
+
 The checker ``ade_mec_top_chk`` holds the reset behaviour of the ports. Its
 assertions are listed in the following table.
 
