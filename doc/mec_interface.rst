@@ -690,19 +690,23 @@ keys, the round keys, KM and the powers of H, every tweak and pad in its
 pipelines, the root counters, the metadata cache and the plaintext of both
 line buffers, and sets IRQ_STATUS.ZEROIZE_DONE. STATE reads OFF once the
 memory responses still due have also arrived. Zeroize is started only by CMD.
-Each port behaves as listed in the following table from the cycle the write
-takes effect until STATE reads OFF.
+Each port behaves as listed in the following table from the cycle after the
+write takes effect until STATE reads OFF. The registers show the zeroize
+from the cycle the write takes effect.
 
 =============  =================================================================
 Port           Behaviour during a zeroize
 =============  =================================================================
 host           every burst already accepted and every burst accepted during the
                zeroize is answered with SLVERR and zero data, with no error.
-               R beats sent from the cycle the write takes effect are SLVERR,
-               also within a burst that began before. W beats are taken.
+               R beats sent from the cycle after the write takes effect are
+               SLVERR, also within a burst that began before. W beats are
+               taken.
 register       served as usual, STATE[3] reads 1
 key            writes are accepted, dropped and log KEY
-memory         no new transaction; the W beats that issued AWs owe are sent;
+memory         no new transaction, while an address already offered stays
+               offered until it is taken; the W beats that issued AWs owe are
+               sent;
                every R beat and B still due is accepted and dropped, and logs
                no error
 =============  =================================================================
