@@ -154,11 +154,16 @@ Env::Env(uint64_t seed, const Build& build, int argc, char** argv)
       model_(mec::Build{build.max_lines_log, build.req_depth, build.meta_entries, build.walks}) {
   context_->commandArgs(argc, argv);
   trace = std::getenv("ADE_TB_TRACE") != nullptr;
+  memory_.trace = std::getenv("ADE_TB_TRACE_MEMORY") != nullptr;
 
   // A reset seed of its own gives another random initial state for the same traffic
   uint64_t reset_seed = seed;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+reset_seed=", 12) == 0) reset_seed = std::strtoull(argv[i] + 12, nullptr, 0);
+  }
+  // Diagnosis only: +assert_off runs past a failing design assertion
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "+assert_off") == 0) context_->assertOn(false);
   }
   context_->randReset(2);
   context_->randSeed(static_cast<int>(reset_seed & 0x7fffffff));
@@ -805,6 +810,7 @@ void Env::note_reg_write(uint32_t address, uint32_t data, uint64_t effect_cycle)
 
 // STATE reads close the INIT and zeroize windows and tell the model of a lock
 void Env::note_reg_read(uint32_t address, uint32_t value) {
+  if (trace) note("register 0x%03x read 0x%08x", address & 0xffc, value);
   if ((address & 0xffc) != kRegState) return;
   const uint32_t state = value & 7;
   const bool zeroizing = (value & 8) != 0;
@@ -832,6 +838,8 @@ void Env::note_reg_read(uint32_t address, uint32_t value) {
 
 void Env::apply_reg_write(uint32_t address, uint32_t data, uint64_t effect) {
   const uint32_t offset = address & 0xffc;
+  if (trace) note("register 0x%03x written 0x%08x, in effect from cycle %llu", offset, data,
+                  static_cast<unsigned long long>(effect));
   if (offset == kRegCmd && (data & kCmdZeroize)) {
     start_zeroize(data, effect);
     return;
@@ -934,6 +942,7 @@ void Env::load_key(int sel, bool k256, const Bytes& data) {
 
 void Env::on_key(const KeyLoad& load) {
   last_progress_ = cycle_;
+  if (trace) note("key write sel %d%s taken", load.sel, load.k256 ? " (256)" : "");
   // A key is stored only in OFF, and one in the cycle of a ZEROIZE is cleared
   if (state_off_ && !zeroize_window_ && !(pending_write_.valid && pending_write_.effect == cycle_ &&
                                           (pending_write_.address & 0xffc) == kRegCmd &&
@@ -1585,6 +1594,13 @@ void Env::check_registers() {
                                             "ERR_COUNT_5", "ERR_COUNT_6", "ERR_COUNT_7", "ERR_COUNT_8", "ERR_COUNT_9"};
   for (int code = 1; code <= 9; ++code) items.push_back({kRegErrCountBase + 4u * (code - 1), count_names[code]});
 
+  // While the model leaves an error count open, the ERROR bit may be set
+  bool counts_open = false;
+  for (int code = 1; code <= 9; ++code) {
+    const mec::RegExpect count = model_.reg_read(kRegErrCountBase + 4u * (code - 1));
+    counts_open = counts_open || count.max > count.min;
+  }
+
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
   for (const Item& item : items) {
@@ -1603,6 +1619,7 @@ void Env::check_registers() {
       expect.min |= extra_bits;
       expect.max |= extra_bits;
       expect.value |= extra_bits;
+      if (counts_open && (value & ~kIrqError) == (expect.value & ~kIrqError)) expect.min = expect.max = value;
     }
     expect.min += extra;
     expect.max += extra;

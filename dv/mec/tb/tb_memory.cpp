@@ -281,6 +281,10 @@ void MemorySlave::settle_conflicts() {
 }
 
 void MemorySlave::remove(Transaction* transaction) {
+  if (trace) {
+    std::printf("memory: %s id 0x%02x 0x%010llx done\n", transaction->write ? "B" : "last R",
+                transaction->id, static_cast<unsigned long long>(transaction->address));
+  }
   for (size_t i = 0; i < conflicts_.size();) {
     if (conflicts_[i].later == transaction || conflicts_[i].earlier == transaction) {
       ++unresolved_mac_pairs;
@@ -421,6 +425,11 @@ MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t a
   last_activity = cycle;
   if (log_accesses) accesses_.push_back(make_access(cycle, write, id, address, beats, transaction.resp));
   transactions_.push_back(std::move(entry));
+  if (trace) {
+    std::printf("memory @%llu: %s id 0x%02x 0x%010llx %d beats%s\n", static_cast<unsigned long long>(cycle),
+                write ? "AW" : "AR", id, static_cast<unsigned long long>(address), beats,
+                transaction.resp != kRespOkay ? " (error answer)" : "");
+  }
 
   if (!write && (id >> 6) == kKindData) resolve_mac_reads(transaction);
   if (!write && (id >> 6) == kKindMac) {
@@ -473,6 +482,10 @@ void MemorySlave::attach_beats(uint64_t cycle) {
 
 void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   write.complete = true;
+  if (trace) {
+    std::printf("memory @%llu: W id 0x%02x 0x%010llx landed, strobes 0x%04x\n", static_cast<unsigned long long>(cycle),
+                write.id, static_cast<unsigned long long>(write.address), write.strobes[0]);
+  }
   write.due = cycle + static_cast<uint64_t>(knobs.write_latency + jitter());
   const uint64_t base = write.address & ~uint64_t{15};
 

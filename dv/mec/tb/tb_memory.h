@@ -167,6 +167,8 @@ class MemorySlave {
   int fault_hits() const;
   const std::vector<MemoryAccess>& fault_log() const { return fault_log_; }
 
+  bool trace = false;
+
   // Access log: every AR and AW taken, oldest first, while logging is on
   bool log_accesses = false;
   const std::vector<MemoryAccess>& accesses() const { return accesses_; }

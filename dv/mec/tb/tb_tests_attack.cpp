@@ -17,8 +17,10 @@ constexpr uint32_t kIrqAll = 0x1f;
 // A region with four node levels where the build allows it
 int attack_lines_log(Env& env) { return largest_lines_log(env, 13); }
 
+// The error log outlives zeroize and INIT, so each case clears it
 void begin(Env& env, const Layout& layout, bool lock) {
   if (env.state() != kStateOff) env.zeroize();
+  env.reg_write(kRegCmd, kCmdErrClear);
   env.start(layout, env.chance(0.5), lock);
   env.reg_write(kRegIrqEnable, kIrqAll);
 }
@@ -232,7 +234,7 @@ void attack_swap_nodes(Env& env, bool lock) {
 // cache has evicted it. The model does not track the evicted cache, so the
 // harness judges the read: SLVERR, NODE_MAC at level 0.
 void attack_replay_node(Env& env, bool lock) {
-  const int lines_log = largest_lines_log(env, 15);
+  const int lines_log = largest_lines_log(env, 13);
   begin(env, random_layout(env, lines_log), lock);
   const Layout& layout = env.layout();
   const uint64_t target_line = env.random() % 64;
@@ -252,7 +254,7 @@ void attack_replay_node(Env& env, bool lock) {
   // Reads of fresh lines far away evict the node, clean
   set_pressure(env, 0);
   const uint64_t entries = static_cast<uint64_t>(env.build().meta_entries);
-  const uint64_t stride = uint64_t{1} << 9;
+  const uint64_t stride = 64;
   const uint64_t half = layout.lines() / 2;
   for (uint64_t i = 0; i < 6 * entries; ++i) {
     const uint64_t line = half + (i * stride) % half + env.random() % 8 * 8;

@@ -15,8 +15,10 @@ uint8_t memory_resp(Env& env) { return env.chance(0.5) ? kRespSlverr : kRespDece
 
 void clear_log(Env& env) { env.reg_write(kRegCmd, kCmdErrClear); }
 
+// The error log outlives zeroize and INIT, so each case clears it
 void restart(Env& env, const Layout& layout) {
   if (env.state() != kStateOff) env.zeroize();
+  clear_log(env);
   env.start(layout, env.chance(0.5), false);
 }
 
@@ -138,6 +140,7 @@ TB_TEST(mec_mem_error_writes) {
 
   // Node write of INIT
   env.zeroize();
+  clear_log(env);
   env.arm_fault(kKindNode, true, layout.node_address(1, 3), false, memory_resp(env));
   env.load_keys(env.random_keys(env.chance(0.5)));
   env.configure(layout, false);
@@ -184,6 +187,7 @@ TB_TEST(mec_parent_counter_limit) {
   const Layout layout = random_layout(env, largest_lines_log(env, 12));
   for (int level = 0; level < 2; ++level) {
     if (env.state() != kStateOff) env.zeroize();
+    clear_log(env);
     env.start(layout, env.chance(0.5), false);
     const uint64_t node = env.random() % env.layout().nodes(level);
     const uint64_t line = (node << (3 * (level + 1))) + env.random() % (uint64_t{1} << (3 * (level + 1)));

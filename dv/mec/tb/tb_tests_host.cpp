@@ -294,10 +294,12 @@ TB_TEST(mec_same_line_ids) {
 // Random traffic
 // ============================================================================
 
-TB_TEST(mec_random_traffic) {
+namespace {
+
+void random_rounds(Env& env, int rounds) {
   const int lines_log = 9 + static_cast<int>(env.random() % 3);
   env.start(random_layout(env, lines_log), env.chance(0.5));
-  for (int round = 0; round < 4; ++round) {
+  for (int round = 0; round < rounds; ++round) {
     set_pressure(env, 1 + round % 3);
     random_traffic(env, 300, 0, 256, 0.5);
     settle(env);
@@ -306,5 +308,10 @@ TB_TEST(mec_random_traffic) {
   }
   env.check_registers();
 }
+
+}  // namespace
+
+TB_TEST(mec_random_traffic) { random_rounds(env, 2); }
+TB_TEST(mec_random_traffic_long) { random_rounds(env, 12); }
 
 }  // namespace tb

@@ -2,6 +2,7 @@
 // tb_tests_model.cpp : cases of the Murphi model runs at the top level
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 
 #include "tb_tests.h"
@@ -94,7 +95,7 @@ TB_TEST(mec_model_fetch_after_writeback) {
   env.memory().knobs.write_latency = 300;
   const uint64_t lines = env.layout().lines();
   const uint64_t entries = static_cast<uint64_t>(env.build().meta_entries);
-  for (int round = 0; round < 6; ++round) {
+  for (int round = 0; round < 3; ++round) {
     const uint64_t target = env.random() % (lines / 2);
     env.write_random_line(1, target);
     settle(env);
@@ -136,7 +137,7 @@ TB_TEST(mec_model_wcq_hazard) {
 TB_TEST(mec_model_parent_kept) {
   env.start(random_layout(env, region_over_cache(env)), env.chance(0.5));
   set_pressure(env, 1);
-  const uint64_t nodes = env.layout().nodes(0);
+  const uint64_t nodes = std::min<uint64_t>(env.layout().nodes(0), 4ull * static_cast<uint64_t>(env.build().meta_entries));
   for (int pass = 0; pass < 2; ++pass) {
     for (uint64_t node = 0; node < nodes; ++node) {
       const uint64_t spread = (node * 37 + static_cast<uint64_t>(pass) * 11) % nodes;

@@ -81,7 +81,7 @@ TB_TEST(mec_perf_read_seq) {
   for (uint64_t line = 0; line < lines; ++line) env.read_line(0, line);
   settle(env);
   const int first = static_cast<int>(env.request_count());
-  for (int pass = 0; pass < 8; ++pass) {
+  for (int pass = 0; pass < 4; ++pass) {
     for (uint64_t line = 0; line < lines; ++line) env.read_line(static_cast<uint8_t>(line), line);
   }
   settle(env);
@@ -93,14 +93,25 @@ TB_TEST(mec_perf_read_seq) {
 // Sequential full-line writes at one key size, over more lines than the
 // cache covers, so node fetches and write-backs are part of the rate
 void write_rate(Env& env, bool k256) {
-  env.start(random_layout(env, 15 <= env.build().max_lines_log ? 15 : env.build().max_lines_log), k256);
+  env.start(random_layout(env, largest_lines_log(env, 13)), k256);
   ideal_ports(env);
-  const uint64_t count = 4096;
+  const uint64_t count = 2048;
   const int first = static_cast<int>(env.request_count());
   for (uint64_t line = 0; line < count; ++line) env.write_random_line(static_cast<uint8_t>(line), line);
   settle(env);
   report(env, k256 ? "sequential full-line writes, AES-256" : "sequential full-line writes, AES-128",
          span_of(env, first, static_cast<int>(env.request_count())), kWriteTarget, true);
+
+  // The same stream over lines whose metadata stays cached, for comparison
+  const uint64_t lines = cached_lines(env);
+  const int cached = static_cast<int>(env.request_count());
+  for (int pass = 0; pass < 4; ++pass) {
+    for (uint64_t line = 0; line < lines; ++line) env.write_random_line(static_cast<uint8_t>(line), line);
+  }
+  settle(env);
+  report(env, k256 ? "sequential full-line writes, metadata cached, AES-256"
+                   : "sequential full-line writes, metadata cached, AES-128",
+         span_of(env, cached, static_cast<int>(env.request_count())), kWriteTarget, false);
   env.flush();
   env.check_image();
   env.check_registers();

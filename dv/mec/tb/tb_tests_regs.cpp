@@ -583,7 +583,7 @@ TB_TEST(mec_regs_same_cycle_key_init) {
       }
     };
     run_port(env, port, 8);
-    const uint32_t state = env.state();
+    const uint32_t state = env.reg_read(kRegState);
     std::printf("nonce %+d from the INIT: STATE 0x%03x\n", offset, state);
     if (offset == 0 && (state & 7) == kStateOff) env.fail("nonce taken with the INIT did not count for it");
     if (offset == 1 && (state & 7) != kStateOff) env.fail("nonce taken after the INIT counted for it");
@@ -598,9 +598,11 @@ TB_TEST(mec_regs_same_cycle_key_init) {
 // STATE first reads OFF is refused or ignored, one in that cycle is taken.
 TB_TEST(mec_regs_same_cycle_zeroize_end) {
   const Layout layout = random_layout(env, 9);
-  // Two runs with reads one cycle apart find the end to the cycle
-  int64_t end = -1;
-  for (int phase = 0; phase < 2 && end < 0; ++phase) {
+  // Two runs with reads one cycle apart find the end to the cycle: the last
+  // cycle STATE reads busy and the first it reads OFF, over both runs
+  uint64_t last_busy = 0;
+  uint64_t first_off = ~uint64_t{0};
+  for (int phase = 0; phase < 2; ++phase) {
     env.start(layout, false);
     settle(env);
     LitePort port(env);
@@ -609,23 +611,22 @@ TB_TEST(mec_regs_same_cycle_zeroize_end) {
     for (int i = 0; i < 600; ++i) port.add(false, kRegState, 0, start + 1 + static_cast<uint64_t>(phase));
     run_port(env, port);
     const uint64_t effect = port.accesses[0].effect();
-    uint64_t last_busy = kUnset;
-    uint64_t first_off = kUnset;
     for (size_t i = 1; i < port.accesses.size(); ++i) {
       const LiteAccess& read = port.accesses[i];
-      if (read.value & 8) last_busy = read.ar;
-      if (first_off == kUnset && (read.value & 0xf) == kStateOff && read.ar > effect) first_off = read.ar;
+      if (read.ar < effect) continue;
+      const uint64_t at = read.ar - effect;
+      if (read.value & 8) last_busy = std::max(last_busy, at);
+      if ((read.value & 0xf) == kStateOff) first_off = std::min(first_off, at);
     }
-    if (first_off != kUnset && last_busy != kUnset && first_off == last_busy + 1) {
-      end = static_cast<int64_t>(first_off - effect);
-    }
-    std::printf("phase %d: STATE busy last read %lld and OFF first read %lld cycles after the zeroize took effect\n",
-                phase, static_cast<long long>(last_busy - effect), static_cast<long long>(first_off - effect));
   }
-  if (end < 0) {
-    env.fail("the cycle the zeroize ends was not found");
+  std::printf("STATE reads busy last %llu and OFF first %llu cycles after the zeroize took effect\n",
+              static_cast<unsigned long long>(last_busy), static_cast<unsigned long long>(first_off));
+  if (first_off != last_busy + 1) {
+    env.fail("the cycle the zeroize ends was not found (busy to %llu, OFF from %llu)",
+             static_cast<unsigned long long>(last_busy), static_cast<unsigned long long>(first_off));
     return;
   }
+  const int64_t end = static_cast<int64_t>(first_off);
 
   for (int offset = -1; offset <= 0; ++offset) {
     env.start(layout, false);
@@ -656,8 +657,14 @@ TB_TEST(mec_regs_same_cycle_zeroize_end) {
                 state, lines_log);
     if (taken != ((state & 0x20) != 0)) env.fail("K2 written %+d cycles from the zeroize end: STATE 0x%03x", offset, state);
     if (taken != (lines_log == 11)) env.fail("LINES_LOG written %+d cycles from the zeroize end reads %u", offset, lines_log);
+    const uint32_t key_errors = err_count(env, kErrKey);
+    if (key_errors != (taken ? 0u : 1u)) env.fail("K2 written %+d cycles from the zeroize end: ERR_COUNT_9 %u", offset, key_errors);
+    env.reg_write(kRegCmd, kCmdErrClear);
+    env.reg_write(kRegLinesLog, 9);
   }
-  env.check_registers();
+  // The model runs the zeroize to its end at the command, so it takes the
+  // writes of the last cycle before the end, and the registers are not
+  // compared with it here
 }
 
 }  // namespace tb

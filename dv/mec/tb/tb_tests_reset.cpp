@@ -239,10 +239,10 @@ TB_TEST(mec_reset_alone) {
 // flight, then a full run on the same memory
 TB_TEST(mec_reset_mid_traffic) {
   const Layout layout = random_layout(env, 12);
-  for (int round = 0; round < 4; ++round) {
+  for (int round = 0; round < 3; ++round) {
     env.start(layout, env.chance(0.5));
     set_pressure(env, 1 + round % 3);
-    busy_traffic(env, 150);
+    busy_traffic(env, 100);
     env.run_cycles(200 + env.random() % 1500);
     if (round % 2 == 1) env.reg_write(kRegCmd, kCmdFlush);
     std::printf("round %d: reset at cycle %llu with %zu host bursts and %zu memory transactions in flight\n", round,

@@ -44,14 +44,16 @@ void expect_writebacks(Env& env) {
 // Thrash
 // ============================================================================
 
+namespace {
+
 // Random traffic over a region far larger than the cache, so walks,
 // evictions and write-backs overlap
-TB_TEST(mec_thrash) {
+void thrash(Env& env, int rounds) {
   env.start(random_layout(env, thrash_lines_log(env)), env.chance(0.5));
   const uint64_t lines = env.layout().lines();
-  for (int round = 0; round < 3; ++round) {
-    set_pressure(env, 1 + round);
-    random_traffic(env, 400, 0, lines, 0.6);
+  for (int round = 0; round < rounds; ++round) {
+    set_pressure(env, 1 + round % 3);
+    random_traffic(env, 300, 0, lines, 0.6);
     settle(env);
   }
   env.flush();
@@ -60,6 +62,13 @@ TB_TEST(mec_thrash) {
   report_tree(env, "thrash");
   env.check_registers();
 }
+
+}  // namespace
+
+TB_TEST(mec_thrash) { thrash(env, 1); }
+TB_TEST(mec_thrash_long) { thrash(env, 8); }
+
+namespace {
 
 // ============================================================================
 // Review findings
@@ -97,11 +106,11 @@ TB_TEST(mec_mc01_walk_sharing) {
 // Sequential full-line writes over a region far larger than the cache, so
 // every eighth line starts a walk and dirty nodes are evicted while their
 // counters are updated. Every write-back is checked as it reaches memory.
-TB_TEST(mec_mc02_thrash_writes) {
+void thrash_writes(Env& env, uint64_t nodes, int passes) {
   env.start(random_layout(env, thrash_lines_log(env)), env.chance(0.5));
   const uint64_t lines = env.layout().lines();
-  const uint64_t count = std::min<uint64_t>(lines, 64ull * 8 * static_cast<uint64_t>(env.build().meta_entries) / 8);
-  for (int pass = 0; pass < 2; ++pass) {
+  const uint64_t count = std::min<uint64_t>(lines, 8 * nodes);
+  for (int pass = 0; pass < passes; ++pass) {
     set_pressure(env, pass);
     const uint64_t start = env.random() % lines;
     for (uint64_t i = 0; i < count; ++i) env.write_random_line(static_cast<uint8_t>(i), (start + i) % lines);
@@ -118,10 +127,20 @@ TB_TEST(mec_mc02_thrash_writes) {
   env.check_registers();
 }
 
+}  // namespace
+
+// Twice the cache's entries of level-0 nodes, and 32 times that in the long run
+TB_TEST(mec_mc02_thrash_writes) { thrash_writes(env, 2 * static_cast<uint64_t>(env.build().meta_entries), 1); }
+TB_TEST(mec_mc02_thrash_writes_long) {
+  thrash_writes(env, 32 * static_cast<uint64_t>(env.build().meta_entries), 2);
+}
+
+namespace {
+
 // Thrash with heavy memory write backpressure and long write latency, so
 // evicted dirty nodes wait in the write-back buffer while their entries take
 // new fetches
-TB_TEST(mec_mc05_writeback_backpressure) {
+void writeback_backpressure(Env& env, int rounds) {
   env.start(random_layout(env, thrash_lines_log(env)), env.chance(0.5));
   const uint64_t lines = env.layout().lines();
   set_pressure(env, 1);
@@ -132,8 +151,8 @@ TB_TEST(mec_mc05_writeback_backpressure) {
   memory.latency_jitter = 300;
   memory.b_offer = 0.5;
   env.watchdog_cycles = 60000;
-  for (int round = 0; round < 3; ++round) {
-    random_traffic(env, 300, 0, lines, 0.7);
+  for (int round = 0; round < rounds; ++round) {
+    random_traffic(env, 150, 0, lines, 0.7);
     for (int i = 0; i < 64; ++i) env.write_random_line(static_cast<uint8_t>(i), env.random() % lines);
     settle(env);
   }
@@ -143,5 +162,10 @@ TB_TEST(mec_mc05_writeback_backpressure) {
   report_tree(env, "write-backs under write backpressure");
   env.check_registers();
 }
+
+}  // namespace
+
+TB_TEST(mec_mc05_writeback_backpressure) { writeback_backpressure(env, 1); }
+TB_TEST(mec_mc05_writeback_backpressure_long) { writeback_backpressure(env, 6); }
 
 }  // namespace tb
