@@ -198,6 +198,7 @@ void ImageCheck::begin_init(const KeySet& keys, const Layout& layout) {
   writebacks_ = 0;
   data_writes_ = 0;
   init_writes_ = 0;
+  abandoned_ = 0;
 }
 
 bool ImageCheck::end_init() {
@@ -257,6 +258,15 @@ void ImageCheck::on_write(uint64_t address, const std::vector<std::array<uint8_t
          static_cast<unsigned long long>(address));
     return;
   }
+  // Beats without strobes: a write cut short by a lock or a zeroize, after
+  // which the image is not defined. An image check fails on it.
+  bool any_empty = false;
+  for (uint16_t strobe : strobes) any_empty = any_empty || strobe == 0;
+  if (any_empty) {
+    ++abandoned_;
+    return;
+  }
+
   if (in_init_ && area != Layout::kNode) {
     fail("cycle %llu: %s write to 0x%010llx during INIT", at, area == Layout::kData ? "data" : "MAC",
          static_cast<unsigned long long>(address));
@@ -404,6 +414,10 @@ bool ImageCheck::check_image(const Reader& read, const Plaintext& plaintext, std
   };
   if (!pending_.empty()) {
     report("image check: %zu data lines with a data or MAC write and not both", pending_.size());
+  }
+  if (abandoned_ != 0) {
+    report("image check: %llu writes were cut short with beats without strobes",
+           static_cast<unsigned long long>(abandoned_));
   }
 
   // Data lines

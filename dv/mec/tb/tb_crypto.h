@@ -114,6 +114,7 @@ class ImageCheck {
   uint64_t writebacks() const { return writebacks_; }
   uint64_t data_writes() const { return data_writes_; }
   uint64_t init_writes() const { return init_writes_; }
+  uint64_t abandoned() const { return abandoned_; }
   bool in_init() const { return in_init_; }
 
   // A memory write whose beats have all landed, with its strobes
@@ -158,6 +159,7 @@ class ImageCheck {
   uint64_t writebacks_ = 0;
   uint64_t data_writes_ = 0;
   uint64_t init_writes_ = 0;
+  uint64_t abandoned_ = 0;
 };
 
 }  // namespace tb

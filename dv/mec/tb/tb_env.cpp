@@ -175,7 +175,7 @@ Env::Env(uint64_t seed, const Build& build, int argc, char** argv)
   memory_.on_write = [this](uint64_t address, const std::vector<Beat>& data, const std::vector<uint16_t>& strobes,
                             bool error, uint64_t cycle) { image_.on_write(address, data, strobes, error, cycle); };
   memory_.on_read = [this](uint64_t address, int beats, uint64_t cycle) { image_.on_read(address, beats, cycle); };
-  memory_.requests_allowed = [this]() { return !memory_quiet_; };
+  memory_.requests_allowed = [this](uint64_t offered) { return !memory_quiet_ || offered < quiet_since_; };
   memory_.address_check = [this](uint64_t address, int kind, int beats) {
     const uint64_t last = address + 16 * static_cast<uint64_t>(beats) - 1;
     const Layout& layout = layout_;
@@ -256,6 +256,7 @@ void Env::reset(int cycles, const std::function<void()>& before_release) {
   pending_write_ = PendingWrite{};
   init_window_ = zeroize_window_ = false;
   memory_quiet_ = true;
+  quiet_since_ = 0;
   state_off_ = true;
   std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
   config_ = Layout{};
@@ -828,7 +829,10 @@ void Env::note_reg_read(uint32_t address, uint32_t value) {
     }
   }
   if (!zeroizing && (state == kStateLocked || state == kStateOff)) {
-    if (state == kStateLocked) memory_quiet_ = true;
+    if (state == kStateLocked && !memory_quiet_) {
+      memory_quiet_ = true;
+      quiet_since_ = cycle_;
+    }
     Event event;
     event.type = Event::kSettled;
     event.cycle = cycle_;
@@ -1081,12 +1085,13 @@ void Env::zeroize(bool wait) {
   fail("zeroize did not reach OFF");
 }
 
-// Bursts answered in full before the zeroize took effect, and the key and
-// register writes before it, reach the model ahead of the command. The rest
-// follow it in join order, and the model judges them against its state
-// before the zeroize.
+// The ports act on a zeroize from the cycle after it takes effect. Bursts
+// answered in full by then, and the key and register writes before it,
+// reach the model ahead of the command. The rest follow it in join order,
+// and the model judges them against its state before the zeroize.
 void Env::start_zeroize(uint32_t data, uint64_t effect) {
   zeroize_effect_cycle = effect;
+  const uint64_t ports = effect + 1;
   std::deque<Event> rest;
   for (const Event& event : order_) {
     if (event.type != Event::kRequest) {
@@ -1094,7 +1099,7 @@ void Env::start_zeroize(uint32_t data, uint64_t effect) {
       continue;
     }
     HostRequest& request = requests_.at(event.serial);
-    if (request.done && request.done_cycle < effect) {
+    if (request.done && request.done_cycle < ports) {
       if (request.judged) {
         judge_override(request);
       } else if (request.outside_model) {
@@ -1110,6 +1115,7 @@ void Env::start_zeroize(uint32_t data, uint64_t effect) {
   init_window_ = false;
   model_.reg_write(kRegCmd, data);
   zeroize_window_ = true;
+  if (!memory_quiet_) quiet_since_ = ports;
   memory_quiet_ = true;
   std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
   image_.stop();

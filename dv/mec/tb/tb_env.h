@@ -376,6 +376,7 @@ class Env {
   uint32_t extra_writes_ = 0;
   uint32_t extra_irq_ = 0;
   bool memory_quiet_ = true;  // no memory transaction may start
+  uint64_t quiet_since_ = 0;  // from this cycle
   bool state_off_ = true;     // the block is OFF as far as the harness knows
   bool key_loaded_[4] = {};   // loaded since reset, zeroize or accepted INIT
   bool key_size_[3] = {};

@@ -183,14 +183,15 @@ void MemorySlave::copy(uint64_t from, uint64_t to, size_t length) {
 // ----------------------------------------------------------------------------
 
 bool MemorySlave::check_request(const char* channel, uint8_t id, uint64_t address, uint8_t len, uint8_t size,
-                                uint8_t burst, uint64_t cycle) {
+                                uint8_t burst, uint64_t cycle, uint64_t offered) {
   const unsigned long long at = static_cast<unsigned long long>(cycle);
   const unsigned long long shown = static_cast<unsigned long long>(address);
   const int kind = id >> 6;
   const int index = id & 63;
   bool ok = true;
-  if (requests_allowed && !requests_allowed()) {
-    fail("cycle %llu: %s 0x%010llx id 0x%02x issued while the block may issue no transaction", at, channel, shown, id);
+  if (requests_allowed && !requests_allowed(offered)) {
+    fail("cycle %llu: %s 0x%010llx id 0x%02x first offered in cycle %llu, when the block may issue no transaction", at,
+         channel, shown, id, static_cast<unsigned long long>(offered));
     ok = false;
   }
   if (burst != 1 || size != 4) {
@@ -378,8 +379,18 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     }
   }
 
-  if (ar_fire) accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle);
-  if (aw_fire) accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle);
+  // First cycle each request was offered in
+  const bool ar_new = !have_last_ || !last_requests_.arvalid || last_ar_taken_;
+  const bool aw_new = !have_last_ || !last_requests_.awvalid || last_aw_taken_;
+  if (requests.arvalid && ar_new) ar_offered_ = cycle;
+  if (requests.awvalid && aw_new) aw_offered_ = cycle;
+
+  if (ar_fire) {
+    accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle, ar_offered_);
+  }
+  if (aw_fire) {
+    accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle, aw_offered_);
+  }
   if (w_fire) {
     WBeat beat;
     beat.data = requests.wdata;
@@ -396,9 +407,9 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
 }
 
 MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t address, uint8_t len, uint8_t size,
-                                              uint8_t burst, uint64_t cycle) {
+                                              uint8_t burst, uint64_t cycle, uint64_t offered) {
   const int beats = len + 1;
-  check_request(write ? "AW" : "AR", id, address, len, size, burst, cycle);
+  check_request(write ? "AW" : "AR", id, address, len, size, burst, cycle, offered);
 
   auto entry = std::make_unique<Transaction>();
   Transaction& transaction = *entry;
@@ -489,10 +500,14 @@ void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   write.due = cycle + static_cast<uint64_t>(knobs.write_latency + jitter());
   const uint64_t base = write.address & ~uint64_t{15};
 
-  // A MAC write covers the half of the beat its strobes name
+  // A MAC write covers the half of the beat its strobes name. A beat with
+  // no strobes writes nothing: it is how a write abandoned by a lock or a
+  // zeroize sends the beats its AW still owes.
   if (!write.exact) {
     const uint16_t strobe = write.strobes[0];
-    if (strobe == 0x00ff || strobe == 0xff00) {
+    if (strobe == 0) {
+      write.cover_last = write.cover_first;
+    } else if (strobe == 0x00ff || strobe == 0xff00) {
       write.cover_first = base + (strobe == 0xff00 ? 8 : 0);
       write.cover_last = write.cover_first + 7;
     } else {
@@ -504,8 +519,8 @@ void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   }
 
   for (int beat = 0; beat < write.beats; ++beat) {
-    if ((write.id >> 6) != kKindMac && write.strobes[beat] != 0xffff) {
-      fail("cycle %llu: write id 0x%02x beat %d with strobes 0x%04x, expected all",
+    if ((write.id >> 6) != kKindMac && write.strobes[beat] != 0xffff && write.strobes[beat] != 0) {
+      fail("cycle %llu: write id 0x%02x beat %d with strobes 0x%04x, expected all or none",
            static_cast<unsigned long long>(cycle), write.id, beat, write.strobes[beat]);
     }
     for (int byte = 0; byte < 16; ++byte) {
