@@ -170,7 +170,7 @@ Env::Env(uint64_t seed, const Build& build, int argc, char** argv)
   memory_.on_write = [this](uint64_t address, const std::vector<Beat>& data, const std::vector<uint16_t>& strobes,
                             bool error, uint64_t cycle) { image_.on_write(address, data, strobes, error, cycle); };
   memory_.on_read = [this](uint64_t address, int beats, uint64_t cycle) { image_.on_read(address, beats, cycle); };
-  memory_.requests_allowed = [this]() { return !memory_quiet_; };
+  memory_.requests_allowed = [this](uint64_t cycle) { return cycle < memory_quiet_from_; };
   memory_.address_check = [this](uint64_t address, int kind, int beats) {
     const uint64_t last = address + 16 * static_cast<uint64_t>(beats) - 1;
     const Layout& layout = layout_;
@@ -250,7 +250,10 @@ void Env::reset(int cycles, const std::function<void()>& before_release) {
   axi_busy_ = aw_pending_ = w_pending_ = b_pending_ = ar_pending_ = r_pending_ = false;
   pending_write_ = PendingWrite{};
   init_window_ = zeroize_window_ = false;
-  memory_quiet_ = true;
+  zeroize_last_busy_ = zeroize_end_hint_ = 0;
+  zeroize_end_first_ = zeroize_end_last_ = 0;
+  extra_state_maybe_ = 0;
+  memory_quiet_from_ = 0;
   state_off_ = true;
   std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
   config_ = Layout{};
@@ -457,6 +460,16 @@ void Env::step() {
       join(request);
     }
   }
+  // A response offered after the zeroize took effect is SLVERR with zeros
+  if (zeroize_window_ && host_r_fire && r_offered_ > zeroize_effect_cycle &&
+      (host_rresp != kRespSlverr || !all_zero(host_rdata))) {
+    fail("host R beat (id 0x%02x) offered in cycle %llu during a zeroize: %s %s, expected SLVERR and zeros", host_rid,
+         static_cast<unsigned long long>(r_offered_), resp_name(host_rresp), hex(host_rdata.data(), 16).c_str());
+  }
+  if (zeroize_window_ && host_b_fire && b_offered_ > zeroize_effect_cycle && host_bresp != kRespSlverr) {
+    fail("host B (id 0x%02x) offered in cycle %llu during a zeroize: %s, expected SLVERR", host_bid,
+         static_cast<unsigned long long>(b_offered_), resp_name(host_bresp));
+  }
   if (host_r_fire) on_r_beat(host_rid, host_rdata, host_rresp, host_rlast);
   if (host_b_fire) on_b(host_bid, host_bresp);
 
@@ -514,6 +527,8 @@ void Env::check_host_outputs(uint64_t cycle) {
   if (last.bvalid && !last.bready && (!now.bvalid || now.bid != last.bid || now.bresp != last.bresp)) {
     fail("cycle %llu: host B changed or dropped before it was taken", at);
   }
+  if (now.rvalid && !(last.rvalid && !last.rready)) r_offered_ = cycle;
+  if (now.bvalid && !(last.bvalid && !last.bready)) b_offered_ = cycle;
   if (now.rvalid && now.rresp == kRespExOkay) fail("cycle %llu: host R beat with EXOKAY", at);
   if (now.bvalid && now.bresp == kRespExOkay) fail("cycle %llu: host B with EXOKAY", at);
   host_last_ = now;
@@ -709,13 +724,21 @@ void Env::reg_write(uint32_t address, uint32_t data) {
 }
 
 void Env::drive_axi() {
+  // While a zeroize runs STATE is read whenever the port is free, so its end
+  // is known to within a cycle or two
+  if (!axi_busy_ && axi_ops_.empty() && zeroize_window_) {
+    AxiOp poll;
+    poll.address = kRegState;
+    poll.poll = true;
+    axi_ops_.push_back(poll);
+  }
   if (!axi_busy_ && !axi_ops_.empty()) {
     axi_current_ = axi_ops_.front();
     axi_ops_.pop_front();
     axi_busy_ = true;
     const int spread = axi_delay_max + 1;
-    aw_delay_ = axi_delay_max > 0 ? static_cast<int>(rng_() % spread) : 0;
-    w_delay_ = axi_delay_max > 0 ? static_cast<int>(rng_() % spread) : 0;
+    aw_delay_ = axi_delay_max > 0 && !axi_current_.poll ? static_cast<int>(rng_() % spread) : 0;
+    w_delay_ = axi_delay_max > 0 && !axi_current_.poll ? static_cast<int>(rng_() % spread) : 0;
     if (axi_current_.write) {
       aw_pending_ = w_pending_ = true;
       b_pending_ = false;
@@ -780,12 +803,13 @@ void Env::axi_update(bool aw_fire, bool w_fire, bool b_fire, bool ar_fire, bool 
     if (ar_fire) {
       ar_pending_ = false;
       r_pending_ = true;
+      ar_cycle_ = cycle_;
     }
     if (r_fire) {
       if (!r_pending_) fail("AXI4-Lite read data before the read address was taken");
       r_pending_ = false;
       axi_busy_ = false;
-      note_reg_read(axi_current_.address, rdata);
+      note_reg_read(axi_current_.address, rdata, ar_cycle_);
       if (axi_current_.done) axi_current_.done(rdata);
     }
   }
@@ -804,13 +828,14 @@ void Env::note_reg_write(uint32_t address, uint32_t data, uint64_t effect_cycle)
 }
 
 // STATE reads close the INIT and zeroize windows and tell the model of a lock
-void Env::note_reg_read(uint32_t address, uint32_t value) {
+void Env::note_reg_read(uint32_t address, uint32_t value, uint64_t ar_cycle) {
   if ((address & 0xffc) != kRegState) return;
   const uint32_t state = value & 7;
   const bool zeroizing = (value & 8) != 0;
+  if (zeroize_window_ && zeroizing) zeroize_last_busy_ = std::max(zeroize_last_busy_, ar_cycle);
   if (zeroize_window_ && state == kStateOff && !zeroizing) {
-    zeroize_window_ = false;
-    state_off_ = true;
+    end_zeroize(ar_cycle);
+    return;
   }
   if (init_window_ && (state == kStateReady || state == kStateLocked)) {
     init_window_ = false;
@@ -822,7 +847,7 @@ void Env::note_reg_read(uint32_t address, uint32_t value) {
     }
   }
   if (!zeroizing && (state == kStateLocked || state == kStateOff)) {
-    if (state == kStateLocked) memory_quiet_ = true;
+    if (state == kStateLocked) memory_quiet_from_ = std::min(memory_quiet_from_, ar_cycle);
     Event event;
     event.type = Event::kSettled;
     event.cycle = cycle_;
@@ -832,12 +857,32 @@ void Env::note_reg_read(uint32_t address, uint32_t value) {
 
 void Env::apply_reg_write(uint32_t address, uint32_t data, uint64_t effect) {
   const uint32_t offset = address & 0xffc;
+  Event event;
+  event.type = Event::kRegWrite;
+  event.address = offset;
+  event.data = data;
+  event.cycle = effect;
+  if (offset == kRegCmd && (data & kCmdFlush)) {
+    for (int serial : b_order_) {
+      const HostRequest& request = requests_.at(serial);
+      if (request.join_cycle == 0 && request.accept_cycle < effect) event.flush_waits.push_back(serial);
+    }
+  }
+  if (zeroize_window_) {
+    event.deferred = true;
+    push_event(event);
+    return;
+  }
   if (offset == kRegCmd && (data & kCmdZeroize)) {
     start_zeroize(data, effect);
     return;
   }
-  if (zeroize_window_ && offset >= kRegDataBaseLo && offset <= kRegLockOnFail) return;
+  decide_reg_write(offset, data, effect);
+  push_event(event);
+}
 
+// The harness's own view of a register write: configuration and INIT
+void Env::decide_reg_write(uint32_t offset, uint32_t data, uint64_t effect) {
   // Configuration, as the block stores it in OFF
   if (state_off_) {
     switch (offset) {
@@ -872,25 +917,12 @@ void Env::apply_reg_write(uint32_t address, uint32_t data, uint64_t effect) {
       layout_ = config_;
       init_window_ = true;
       init_start_cycle_ = effect;
-      memory_quiet_ = false;
+      memory_quiet_from_ = ~uint64_t{0};
       state_off_ = false;
       std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
       image_.begin_init(keys_, layout_);
     }
   }
-
-  Event event;
-  event.type = Event::kRegWrite;
-  event.address = offset;
-  event.data = data;
-  event.cycle = effect;
-  if (offset == kRegCmd && (data & kCmdFlush)) {
-    for (int serial : b_order_) {
-      const HostRequest& request = requests_.at(serial);
-      if (request.join_cycle == 0 && request.accept_cycle < effect) event.flush_waits.push_back(serial);
-    }
-  }
-  push_event(event);
 }
 
 void Env::push_event(const Event& event) {
@@ -935,9 +967,29 @@ void Env::load_key(int sel, bool k256, const Bytes& data) {
 void Env::on_key(const KeyLoad& load) {
   last_progress_ = cycle_;
   // A key is stored only in OFF, and one in the cycle of a ZEROIZE is cleared
-  if (state_off_ && !zeroize_window_ && !(pending_write_.valid && pending_write_.effect == cycle_ &&
-                                          (pending_write_.address & 0xffc) == kRegCmd &&
-                                          (pending_write_.data & kCmdZeroize))) {
+  Event event;
+  event.type = Event::kKey;
+  event.key = load;
+  event.cycle = load.accept_cycle;
+  if (zeroize_window_) {
+    event.deferred = true;
+  } else if (!(pending_write_.valid && pending_write_.effect == cycle_ && (pending_write_.address & 0xffc) == kRegCmd &&
+               (pending_write_.data & kCmdZeroize))) {
+    store_key(load);
+  }
+  // A key and a register write taking effect in one cycle: the key goes first
+  auto position = order_.end();
+  while (position != order_.begin()) {
+    auto before = std::prev(position);
+    if (before->type != Event::kRegWrite || before->cycle < load.accept_cycle) break;
+    position = before;
+  }
+  order_.insert(position, event);
+  process_order();
+}
+
+void Env::store_key(const KeyLoad& load) {
+  if (state_off_ && !zeroize_window_) {
     const size_t length = load.sel == kKeyNonce ? 16 : (load.k256 ? 32 : 16);
     const Bytes bytes(load.data.begin(), load.data.begin() + static_cast<long>(std::min(length, load.data.size())));
     switch (load.sel) {
@@ -958,19 +1010,6 @@ void Env::on_key(const KeyLoad& load) {
     key_loaded_[load.sel] = true;
     if (load.sel != kKeyNonce) key_size_[load.sel] = load.k256;
   }
-  Event event;
-  event.type = Event::kKey;
-  event.key = load;
-  event.cycle = load.accept_cycle;
-  // A key and a register write taking effect in one cycle: the key goes first
-  auto position = order_.end();
-  while (position != order_.begin()) {
-    auto before = std::prev(position);
-    if (before->type != Event::kRegWrite || before->cycle < load.accept_cycle) break;
-    position = before;
-  }
-  order_.insert(position, event);
-  process_order();
 }
 
 void Env::load_keys(const KeySet& keys) {
@@ -1072,20 +1111,29 @@ void Env::zeroize(bool wait) {
   fail("zeroize did not reach OFF");
 }
 
-// Bursts answered in full before the zeroize took effect, and the key and
-// register writes before it, reach the model ahead of the command. The rest
-// follow it in join order, and the model judges them against its state
-// before the zeroize.
+// Bursts answered in full by the cycle the zeroize takes effect, and the key
+// and register writes before it, reach the model ahead of the command. The
+// ports act on the zeroize from the next cycle. The rest follow it in join
+// order, and the model judges them against its state before the zeroize.
 void Env::start_zeroize(uint32_t data, uint64_t effect) {
   zeroize_effect_cycle = effect;
+  zeroize_last_busy_ = effect;
+  zeroize_end_first_ = zeroize_end_last_ = 0;
   std::deque<Event> rest;
   for (const Event& event : order_) {
     if (event.type != Event::kRequest) {
-      model_event(event);
+      if (event.cycle > effect) {
+        Event later = event;
+        later.deferred = true;
+        later.side = Event::kUnknown;
+        rest.push_back(later);
+      } else {
+        model_event(event);
+      }
       continue;
     }
     HostRequest& request = requests_.at(event.serial);
-    if (request.done && request.done_cycle < effect) {
+    if (request.done && request.done_cycle <= effect) {
       if (request.judged) {
         judge_override(request);
       } else if (request.outside_model) {
@@ -1101,10 +1149,98 @@ void Env::start_zeroize(uint32_t data, uint64_t effect) {
   init_window_ = false;
   model_.reg_write(kRegCmd, data);
   zeroize_window_ = true;
-  memory_quiet_ = true;
+  memory_quiet_from_ = std::min(memory_quiet_from_, effect + 1);
   std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
   image_.stop();
   process_order();
+}
+
+// STATE read OFF with its address taken in ar_cycle. The zeroize ended between
+// the last read that showed it and this one. Bursts, keys and register writes
+// of the cycles before are judged as during the zeroize, those from ar_cycle
+// on as after it, and those in between cannot be placed.
+void Env::end_zeroize(uint64_t ar_cycle) {
+  uint64_t first = std::max(zeroize_last_busy_, zeroize_effect_cycle) + 1;
+  uint64_t last = std::max(first, ar_cycle);
+  if (zeroize_end_hint_ >= first && zeroize_end_hint_ <= last) first = last = zeroize_end_hint_;
+  zeroize_end_hint_ = 0;
+  zeroize_end_first_ = first;
+  zeroize_end_last_ = last;
+  zeroize_window_ = false;
+  state_off_ = true;
+
+  auto decided = [this](const Event& event) {
+    return event.type == Event::kRequest ? requests_.at(event.serial).accept_cycle : event.cycle;
+  };
+  auto position = std::find_if(order_.begin(), order_.end(), [&](const Event& event) { return decided(event) >= last; });
+  Event settled;
+  settled.type = Event::kSettled;
+  settled.cycle = last;
+  position = order_.insert(position, settled);
+  bool after = false;
+  for (auto it = order_.begin(); it != order_.end(); ++it) {
+    if (it == position) {
+      after = true;
+      continue;
+    }
+    const uint64_t cycle = decided(*it);
+    if (it->type == Event::kRequest) {
+      judge_zeroize_side(requests_.at(it->serial), after);
+    } else if (it->deferred) {
+      it->side = cycle < first ? Event::kDuring : (cycle < last ? Event::kUnsure : Event::kAfter);
+    }
+  }
+  if (trace) {
+    note("zeroize of cycle %llu ended in cycles %llu to %llu", static_cast<unsigned long long>(zeroize_effect_cycle),
+         static_cast<unsigned long long>(first), static_cast<unsigned long long>(last));
+  }
+  process_order();
+}
+
+// A burst accepted after the zeroize took effect, or placed after its end in
+// the model's order though accepted before it, is answered SLVERR with zeros
+// and no error. One accepted where the end cannot be placed may log STATE.
+void Env::judge_zeroize_side(HostRequest& request, bool after_end_event) {
+  if (request.judged || zeroize_end_last_ == 0 || request.accept_cycle >= zeroize_end_last_) return;
+  if (!after_end_event && request.accept_cycle <= zeroize_effect_cycle) return;
+  request.judged = true;
+  request.judged_error = 0;
+  request.judged_irq = 0;
+  request.judged_maybe_state = request.accept_cycle >= zeroize_end_first_;
+}
+
+bool Env::waits_for_zeroize_end(const Event& event) const {
+  if (!zeroize_window_) return false;
+  if (event.type == Event::kRequest) return requests_.at(event.serial).accept_cycle > zeroize_effect_cycle;
+  return event.deferred;
+}
+
+// A key or register write that arrived while the zeroize ran, now placed
+void Env::model_deferred(const Event& event) {
+  const char* what = event.type == Event::kKey ? "key write" : "register write";
+  if (event.side == Event::kUnsure) {
+    fail("%s in cycle %llu, where the zeroize may have ended (cycles %llu to %llu), cannot be judged", what,
+         static_cast<unsigned long long>(event.cycle), static_cast<unsigned long long>(zeroize_end_first_),
+         static_cast<unsigned long long>(zeroize_end_last_));
+  }
+  if (event.side != Event::kAfter) {
+    // Keys are refused by the model itself, configuration is ignored
+    if (event.type == Event::kRegWrite && event.address >= kRegDataBaseLo && event.address <= kRegLockOnFail) return;
+    if (event.type == Event::kRegWrite && event.address == kRegCmd && (event.data & kCmdInit)) init_expected_ = false;
+    model_event(event);
+    return;
+  }
+  if (event.type == Event::kKey) {
+    store_key(event.key);
+    model_event(event);
+    return;
+  }
+  if (event.address == kRegCmd && (event.data & kCmdZeroize)) {
+    start_zeroize(event.data, event.cycle);
+    return;
+  }
+  decide_reg_write(event.address, event.data, event.cycle);
+  model_event(event);
 }
 
 // ============================================================================
@@ -1167,6 +1303,8 @@ int Env::write_random_line(uint8_t id, uint64_t line) {
 void Env::join(HostRequest& request) {
   request.join_cycle = cycle_;
   if (init_window_) request.outside_model = true;
+  // A write accepted before the end of a zeroize placed already
+  if (!zeroize_window_) judge_zeroize_side(request, true);
   Event event;
   event.type = Event::kRequest;
   event.serial = request.serial;
@@ -1240,6 +1378,7 @@ void Env::on_b(uint8_t id, uint8_t resp) {
 void Env::process_order() {
   while (!order_.empty()) {
     const Event& event = order_.front();
+    if (waits_for_zeroize_end(event)) return;
     if (event.type == Event::kRequest) {
       HostRequest& request = requests_.at(event.serial);
       if (!request.done) return;
@@ -1257,7 +1396,11 @@ void Env::process_order() {
       }
       const Event copy = event;
       order_.pop_front();
-      model_event(copy);
+      if (copy.deferred) {
+        model_deferred(copy);
+      } else {
+        model_event(copy);
+      }
       continue;
     }
     order_.pop_front();
@@ -1422,6 +1565,7 @@ void Env::judge_override(HostRequest& request) {
          err_name(request.judged_error));
   }
   if (request.judged_error > 0 && request.judged_error < 10) ++extra_errors_[request.judged_error];
+  if (request.judged_maybe_state) ++extra_state_maybe_;
   extra_irq_ |= request.judged_irq;
 }
 
@@ -1576,7 +1720,7 @@ void Env::check_registers() {
                              {kRegLinesLog, "LINES_LOG"},
                              {kRegLockOnFail, "LOCK_ON_FAIL"},
                              {kRegCmd, "CMD"}};
-  if (extra_total == 0) {
+  if (extra_total == 0 && extra_state_maybe_ == 0) {
     items.push_back({kRegErrCode, "ERR_CODE"});
     items.push_back({kRegErrIndex, "ERR_INDEX"});
     items.push_back({kRegErrLevel, "ERR_LEVEL"});
@@ -1603,9 +1747,12 @@ void Env::check_registers() {
       expect.min |= extra_bits;
       expect.max |= extra_bits;
       expect.value |= extra_bits;
+      // ERROR is bit 0, so a range of one admits it either way
+      if (extra_state_maybe_ != 0 && !(expect.min & kIrqError)) expect.max = expect.min | kIrqError;
     }
     expect.min += extra;
     expect.max += extra;
+    if (item.address == kRegErrCountBase + 4u * (kErrState - 1)) expect.max += extra_state_maybe_;
     if (!expect.accepts(value)) {
       fail("%s (0x%03x) reads 0x%08x, the model expects 0x%08x (range 0x%08x to 0x%08x)", item.name, item.address,
            value, expect.value + extra, expect.min, expect.max);

@@ -129,6 +129,7 @@ struct HostRequest {
   bool judged = false;
   int judged_error = 0;
   uint32_t judged_irq = 0;
+  bool judged_maybe_state = false;  // taken in the cycle a zeroize may have ended
 
   // Prediction
   std::vector<ReadBeat> expect_beats;
@@ -153,6 +154,7 @@ struct AxiOp {
   uint32_t address = 0;
   uint32_t data = 0;
   std::function<void(uint32_t)> done;
+  bool poll = false;  // STATE read of the harness while a zeroize runs
 };
 
 struct KeyLoad {
@@ -220,7 +222,11 @@ class Env {
   bool axi_idle() const { return !axi_busy_ && axi_ops_.empty(); }
   // Register write placed by the test's own AXI4-Lite driving
   void note_reg_write(uint32_t address, uint32_t data, uint64_t effect_cycle);
-  void note_reg_read(uint32_t address, uint32_t value);
+  // ar_cycle is the cycle of the read's address handshake
+  void note_reg_read(uint32_t address, uint32_t value, uint64_t ar_cycle);
+  // First cycle in which STATE reads OFF after the running zeroize, where a
+  // test has measured it; used when the STATE reads leave the end open
+  void expect_zeroize_end(uint64_t first_off_cycle) { zeroize_end_hint_ = first_off_cycle; }
 
   void key_queue(int sel, bool k256, const Bytes& data);
   bool key_idle() const { return key_loads_.empty(); }
@@ -316,6 +322,11 @@ class Env {
   // its handshake, a register write where it takes effect
   struct Event {
     enum Type { kRequest, kKey, kRegWrite, kSettled } type = kRequest;
+    // Key and register writes that arrive while a zeroize runs wait until its
+    // end is known, which places them before or after it
+    enum Side { kUnknown, kDuring, kUnsure, kAfter };
+    bool deferred = false;
+    Side side = kUnknown;
     int serial = -1;
     KeyLoad key;
     uint32_t address = 0;
@@ -340,7 +351,13 @@ class Env {
   void judge_override(HostRequest& request);
   void model_event(const Event& event);
   void apply_reg_write(uint32_t address, uint32_t data, uint64_t effect);
+  void decide_reg_write(uint32_t offset, uint32_t data, uint64_t effect);
+  void store_key(const KeyLoad& load);
+  void model_deferred(const Event& event);
   void start_zeroize(uint32_t data, uint64_t effect);
+  void end_zeroize(uint64_t ar_cycle);
+  void judge_zeroize_side(HostRequest& request, bool after_end_event);
+  bool waits_for_zeroize_end(const Event& event) const;
   bool init_acceptable() const;
   void push_event(const Event& event);
   void check_quiet_outputs(const char* when);
@@ -368,14 +385,21 @@ class Env {
 
   // Windows in which the model is not asked about host bursts
   bool init_window_ = false;      // INIT accepted, READY not yet seen
-  bool zeroize_window_ = false;   // ZEROIZE took effect, OFF not yet seen
+  bool zeroize_window_ = false;   // ZEROIZE took effect, its end not yet placed
+  uint64_t zeroize_last_busy_ = 0;  // last STATE read with STATE[3] set
+  uint64_t zeroize_end_hint_ = 0;
+  // The end of the last zeroize lies in [end_first, end_last]: a STATE read in
+  // end_last reads OFF, one before end_first reads the zeroize
+  uint64_t zeroize_end_first_ = 0;
+  uint64_t zeroize_end_last_ = 0;
+  uint32_t extra_state_maybe_ = 0;  // bursts that may have logged STATE
   uint64_t init_start_cycle_ = 0;
   uint64_t init_cycles_ = 0;
   uint32_t extra_errors_[10] = {};  // errors of bursts judged outside the model
   uint32_t extra_reads_ = 0;
   uint32_t extra_writes_ = 0;
   uint32_t extra_irq_ = 0;
-  bool memory_quiet_ = true;  // no memory transaction may start
+  uint64_t memory_quiet_from_ = 0;  // first cycle in which no memory transaction may start
   bool state_off_ = true;     // the block is OFF as far as the harness knows
   bool key_loaded_[4] = {};   // loaded since reset, zeroize or accepted INIT
   bool key_size_[3] = {};
@@ -412,6 +436,8 @@ class Env {
     uint8_t bid = 0;
     uint8_t bresp = 0;
   } host_last_;
+  uint64_t r_offered_ = 0;  // first cycle of the R beat or B on offer
+  uint64_t b_offered_ = 0;
 
   // Keys
   std::deque<KeyLoad> key_loads_;
@@ -436,6 +462,7 @@ class Env {
   AxiOp axi_current_;
   uint64_t aw_cycle_ = 0;
   uint64_t w_cycle_ = 0;
+  uint64_t ar_cycle_ = 0;
 };
 
 // ============================================================================

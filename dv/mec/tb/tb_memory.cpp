@@ -183,14 +183,15 @@ void MemorySlave::copy(uint64_t from, uint64_t to, size_t length) {
 // ----------------------------------------------------------------------------
 
 bool MemorySlave::check_request(const char* channel, uint8_t id, uint64_t address, uint8_t len, uint8_t size,
-                                uint8_t burst, uint64_t cycle) {
+                                uint8_t burst, uint64_t cycle, uint64_t offered) {
   const unsigned long long at = static_cast<unsigned long long>(cycle);
   const unsigned long long shown = static_cast<unsigned long long>(address);
   const int kind = id >> 6;
   const int index = id & 63;
   bool ok = true;
-  if (requests_allowed && !requests_allowed()) {
-    fail("cycle %llu: %s 0x%010llx id 0x%02x issued while the block may issue no transaction", at, channel, shown, id);
+  if (requests_allowed && !requests_allowed(offered)) {
+    fail("cycle %llu: %s 0x%010llx id 0x%02x first offered in cycle %llu, where the block may issue no transaction",
+         at, channel, shown, id, static_cast<unsigned long long>(offered));
     ok = false;
   }
   if (burst != 1 || size != 4) {
@@ -348,6 +349,10 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     r_wait_ = 0;
   }
 
+  // An address held from the cycle before keeps its first offer cycle
+  if (requests.arvalid && !(have_last_ && last_requests_.arvalid && !last_ar_taken_)) ar_offered_ = cycle;
+  if (requests.awvalid && !(have_last_ && last_requests_.awvalid && !last_aw_taken_)) aw_offered_ = cycle;
+
   const bool ar_fire = requests.arvalid && responses_.arready;
   const bool aw_fire = requests.awvalid && responses_.awready;
   const bool w_fire = requests.wvalid && responses_.wready;
@@ -374,8 +379,14 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     }
   }
 
-  if (ar_fire) accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle);
-  if (aw_fire) accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle);
+  if (ar_fire) {
+    accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle,
+           ar_offered_);
+  }
+  if (aw_fire) {
+    accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle,
+           aw_offered_);
+  }
   if (w_fire) {
     WBeat beat;
     beat.data = requests.wdata;
@@ -392,9 +403,9 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
 }
 
 MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t address, uint8_t len, uint8_t size,
-                                              uint8_t burst, uint64_t cycle) {
+                                              uint8_t burst, uint64_t cycle, uint64_t offered) {
   const int beats = len + 1;
-  check_request(write ? "AW" : "AR", id, address, len, size, burst, cycle);
+  check_request(write ? "AW" : "AR", id, address, len, size, burst, cycle, offered);
 
   auto entry = std::make_unique<Transaction>();
   Transaction& transaction = *entry;

@@ -150,8 +150,9 @@ class MemorySlave {
   int id_index_limit[3] = {64, 64, 64};
   // Areas the design may address, empty to skip the check
   std::function<bool(uint64_t address, int kind, int beats)> address_check;
-  // False while the block may issue no transaction (OFF, LOCKED, zeroize)
-  std::function<bool()> requests_allowed;
+  // False for a cycle in which the block may offer no new transaction (OFF,
+  // LOCKED, zeroize). An address offered earlier may be taken later.
+  std::function<bool(uint64_t cycle)> requests_allowed;
 
   // Called in each cycle with the design's outputs before the clock edge,
   // then after it for the inputs of the next cycle
@@ -224,12 +225,12 @@ class MemorySlave {
   bool chance(double probability);
   int jitter();
   Transaction* accept(bool write, uint8_t id, uint64_t address, uint8_t len, uint8_t size, uint8_t burst,
-                      uint64_t cycle);
+                      uint64_t cycle, uint64_t offered);
   void take_write_beat(const WBeat& beat, uint64_t cycle);
   void attach_beats(uint64_t cycle);
   void finish_write(Transaction& write, uint64_t cycle);
   bool check_request(const char* channel, uint8_t id, uint64_t address, uint8_t len, uint8_t size, uint8_t burst,
-                     uint64_t cycle);
+                     uint64_t cycle, uint64_t offered);
   void resolve_mac_reads(Transaction& data_read);
   void check_ordering(Transaction& later, uint64_t cycle);
   void settle_conflicts();
@@ -245,6 +246,8 @@ class MemorySlave {
   bool last_ar_taken_ = false;
   bool last_aw_taken_ = false;
   bool last_w_taken_ = false;
+  uint64_t ar_offered_ = 0;  // first cycle of the AR or AW on offer
+  uint64_t aw_offered_ = 0;
   bool bready_seen_ = false;
   uint64_t r_wait_ = 0;
 
