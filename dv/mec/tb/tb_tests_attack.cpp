@@ -20,6 +20,8 @@ int attack_lines_log(Env& env) { return largest_lines_log(env, 13); }
 void begin(Env& env, const Layout& layout, bool lock) {
   if (env.state() != kStateOff) env.zeroize();
   env.start(layout, env.chance(0.5), lock);
+  // Zeroize and INIT leave the log, so each round clears it for its own error
+  env.reg_write(kRegCmd, kCmdErrClear);
   env.reg_write(kRegIrqEnable, kIrqAll);
 }
 

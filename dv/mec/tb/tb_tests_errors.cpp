@@ -15,9 +15,11 @@ uint8_t memory_resp(Env& env) { return env.chance(0.5) ? kRespSlverr : kRespDece
 
 void clear_log(Env& env) { env.reg_write(kRegCmd, kCmdErrClear); }
 
+// Zeroize and INIT leave the log, so each round clears it for its own error
 void restart(Env& env, const Layout& layout) {
   if (env.state() != kStateOff) env.zeroize();
   env.start(layout, env.chance(0.5), false);
+  clear_log(env);
 }
 
 void expect_state(Env& env, uint32_t state, const char* when) {
@@ -138,6 +140,7 @@ TB_TEST(mec_mem_error_writes) {
 
   // Node write of INIT
   env.zeroize();
+  clear_log(env);
   env.arm_fault(kKindNode, true, layout.node_address(1, 3), false, memory_resp(env));
   env.load_keys(env.random_keys(env.chance(0.5)));
   env.configure(layout, false);
@@ -185,6 +188,7 @@ TB_TEST(mec_parent_counter_limit) {
   for (int level = 0; level < 2; ++level) {
     if (env.state() != kStateOff) env.zeroize();
     env.start(layout, env.chance(0.5), false);
+    clear_log(env);
     const uint64_t node = env.random() % env.layout().nodes(level);
     const uint64_t line = (node << (3 * (level + 1))) + env.random() % (uint64_t{1} << (3 * (level + 1)));
     env.plant_parent_counter(level, node, kCounterLimit - 1);

@@ -116,7 +116,7 @@ class LitePort {
       if (top->s_axil_rvalid && top->s_axil_rready) {
         read->value = top->s_axil_rdata;
         read->done = true;
-        env_.note_reg_read(read->address, read->value);
+        env_.note_reg_read(read->address, read->value, read->ar);
       }
     }
   }
@@ -583,7 +583,7 @@ TB_TEST(mec_regs_same_cycle_key_init) {
       }
     };
     run_port(env, port, 8);
-    const uint32_t state = env.state();
+    const uint32_t state = env.reg_read(kRegState);
     std::printf("nonce %+d from the INIT: STATE 0x%03x\n", offset, state);
     if (offset == 0 && (state & 7) == kStateOff) env.fail("nonce taken with the INIT did not count for it");
     if (offset == 1 && (state & 7) != kStateOff) env.fail("nonce taken after the INIT counted for it");
@@ -598,9 +598,11 @@ TB_TEST(mec_regs_same_cycle_key_init) {
 // STATE first reads OFF is refused or ignored, one in that cycle is taken.
 TB_TEST(mec_regs_same_cycle_zeroize_end) {
   const Layout layout = random_layout(env, 9);
-  // Two runs with reads one cycle apart find the end to the cycle
-  int64_t end = -1;
-  for (int phase = 0; phase < 2 && end < 0; ++phase) {
+  // The port takes a read every two cycles, so two runs with reads one cycle
+  // apart cover every cycle. Cycles count from the zeroize's effect.
+  int64_t last_busy = -1;
+  int64_t first_off = -1;
+  for (int phase = 0; phase < 2; ++phase) {
     env.start(layout, false);
     settle(env);
     LitePort port(env);
@@ -609,23 +611,30 @@ TB_TEST(mec_regs_same_cycle_zeroize_end) {
     for (int i = 0; i < 600; ++i) port.add(false, kRegState, 0, start + 1 + static_cast<uint64_t>(phase));
     run_port(env, port);
     const uint64_t effect = port.accesses[0].effect();
-    uint64_t last_busy = kUnset;
-    uint64_t first_off = kUnset;
+    int64_t phase_busy = -1;
+    int64_t phase_off = -1;
     for (size_t i = 1; i < port.accesses.size(); ++i) {
       const LiteAccess& read = port.accesses[i];
-      if (read.value & 8) last_busy = read.ar;
-      if (first_off == kUnset && (read.value & 0xf) == kStateOff && read.ar > effect) first_off = read.ar;
-    }
-    if (first_off != kUnset && last_busy != kUnset && first_off == last_busy + 1) {
-      end = static_cast<int64_t>(first_off - effect);
+      if (read.ar == kUnset || read.ar <= effect) continue;
+      const int64_t at = static_cast<int64_t>(read.ar - effect);
+      if (read.value & 8) phase_busy = at;
+      if (phase_off < 0 && (read.value & 0xf) == kStateOff) phase_off = at;
     }
     std::printf("phase %d: STATE busy last read %lld and OFF first read %lld cycles after the zeroize took effect\n",
-                phase, static_cast<long long>(last_busy - effect), static_cast<long long>(first_off - effect));
+                phase, static_cast<long long>(phase_busy), static_cast<long long>(phase_off));
+    if (phase_busy < 0 || phase_off < 0) {
+      env.fail("phase %d did not see the zeroize both running and ended", phase);
+      return;
+    }
+    last_busy = std::max(last_busy, phase_busy);
+    first_off = first_off < 0 ? phase_off : std::min(first_off, phase_off);
   }
-  if (end < 0) {
-    env.fail("the cycle the zeroize ends was not found");
+  if (first_off != last_busy + 1) {
+    env.fail("STATE read busy last %lld and OFF first %lld cycles after the zeroize took effect, expected adjacent "
+             "cycles", static_cast<long long>(last_busy), static_cast<long long>(first_off));
     return;
   }
+  const int64_t end = first_off;
 
   for (int offset = -1; offset <= 0; ++offset) {
     env.start(layout, false);
@@ -647,6 +656,8 @@ TB_TEST(mec_regs_same_cycle_zeroize_end) {
     };
     run_port(env, port, 16);
     const LiteAccess& write = port.accesses[config];
+    // No STATE read places the end here, so the harness takes the measured one
+    env.expect_zeroize_end(port.accesses[0].effect() + static_cast<uint64_t>(end));
     const uint32_t state = env.reg_read(kRegState);
     const uint32_t lines_log = env.reg_read(kRegLinesLog);
     const bool taken = offset == 0;
