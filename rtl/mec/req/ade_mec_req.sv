@@ -263,8 +263,19 @@ module ade_mec_req
   // Host requests
   // ==========================================================================
 
-  assign host_req_ar_ready = ar_room;
-  assign host_req_aw_ready = aw_room;
+  // No request is taken before the first edge after reset
+  logic                                     ports_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_ready_q <= 1'b0;
+    end else begin
+      ports_ready_q <= 1'b1;
+    end
+  end
+
+  assign host_req_ar_ready = ar_room && ports_ready_q;
+  assign host_req_aw_ready = aw_room && ports_ready_q;
   assign ar_take           = host_req_ar_valid && host_req_ar_ready;
   assign aw_take           = host_req_aw_valid && host_req_aw_ready;
   assign ar_refused        = (host_req_ar.check != HCHK_OK);
@@ -695,6 +706,7 @@ module ade_mec_req
       .clk      (clk),
       .rst_n    (rst_n),
       .quiet    (zeroize),
+      .failmode (failmode),
       .rd_valid (rel_err_valid),
       .rd_decerr(rel_err_decerr),
       .rd_code  (rel_err_code),

@@ -8,8 +8,9 @@ module ade_mec_req_err
     input logic clk,
     input logic rst_n,
 
-    // No error and no count is raised during a zeroize
+    // During a zeroize nothing is raised, and in LOCKED only STATE
     input logic quiet,
+    input logic failmode,
 
     // Read response decided with an error or DECERR
     input  logic                    rd_valid,
@@ -172,8 +173,11 @@ module ade_mec_req_err
       decerr    <= 1'b0;
       err       <= '0;
     end else begin
-      err_valid <= (pick_rd || pick_wr || pick_mw) && !pick.decerr;
-      decerr    <= (pick_rd || pick_wr) && pick.decerr;
+      // The rules of a lock apply at the port, so the choice above starts
+      // from registers only
+      err_valid <= (pick_rd || pick_wr || pick_mw) && !pick.decerr &&
+          (!failmode || (pick.code == ERR_STATE));
+      decerr <= (pick_rd || pick_wr) && pick.decerr && !failmode;
       if (pick_rd || pick_wr || pick_mw) begin
         err.code  <= pick.code;
         err.node  <= pick.node;

@@ -484,14 +484,27 @@ module ade_mec_req_table
   // Write hand-over
   // ==========================================================================
 
-  logic leave_any;
+  // The candidates are registered, and a write handed over in the cycle
+  // before is masked by its busy bit, which has dropped by then. An entry
+  // taken again at once is no candidate, because its candidate bit was
+  // computed while it was free.
+  logic [REQ_DEPTH-1:0] leave_cand_q;
+  logic                 leave_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_cand_q <= '0;
+    end else begin
+      leave_cand_q <= leave_now;
+    end
+  end
 
   ade_mec_req_pick #(
       .N(REQ_DEPTH)
   ) u_leave_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .want (leave_now),
+      .want (leave_cand_q & busy_q),
       .take (1'b1),
       .valid(leave_any),
       .index(leave_tag)

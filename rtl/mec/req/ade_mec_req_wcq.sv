@@ -183,7 +183,7 @@ module ade_mec_req_wcq
     assign hz[rec] = valid_q[rec] && left_q[rec] && issued_q[rec] &&
         (!sent_q[rec] || (due_q[rec] != '0));
     assign rec_line[rec] = line_q[rec];
-    assign mw_want[rec] = (mw_due_q[rec] != '0) && !failmode && !zeroize;
+    assign mw_want[rec] = (mw_due_q[rec] != '0);
 
   end
 
