@@ -55,7 +55,8 @@ write at AW, the highest free one, so an AR and an AW of one cycle take
 different entries while two are free. An AW is taken only while fewer than
 REQ_DEPTH / 2 entries hold writes and the write completion queue has a free
 record. When a single entry is free and both channels want it, they take it
-by turns, so a read stream can not starve the writes.
+by turns, so a read stream can not starve the writes. No request is taken
+in the first cycle after reset.
 
 The state of each entry is held in flops and is listed in the following
 table. Allocation clears every field.
@@ -84,7 +85,8 @@ A read frees its entry when its last R beat has been issued and nothing is
 due to it: no memory beat, plaintext beat, tag, pad, tweak or lookup result.
 A write hands its entry to the write completion queue when its MAC command
 has been taken by the memory port and nothing is due, or when it has failed
-and nothing is due. One write is handed over per cycle. A tweak or pad job
+and nothing is due. The candidates are registered and one write is handed
+over per cycle, a cycle after it became a candidate. A tweak or pad job
 once taken is followed to its end, so the context of an entry in the cipher
 and MAC units never outlives the entry: a pad follows its line read or its
 data jobs, which both always complete, and the entry waits for the tag.
@@ -99,10 +101,10 @@ requests do not join, because they make no access. The head of the order is
 issued when no earlier request of its line stands in its way, and the
 requests behind it wait.
 
-The hazard compare is registered. A join that finds the order empty becomes
-the head at once and has its line compared in the join cycle. A head taken
-from the queue has its line read from the table first and compared in the
-next cycle. The head is issued in the cycle after its compare, and the
+The hazard compare is registered. A read that joins while the order is
+empty becomes the head at once and has its line compared in the join cycle.
+A write always passes through the queue. A head taken from the queue has its
+line read from the table first and compared in the next cycle. The head is issued in the cycle after its compare, and the
 compare is repeated every cycle while it waits. A conflict is an issued
 entry of the same line, of which the entry or the head writes, or a
 completion record of the same line whose write was issued and whose B has
@@ -113,8 +115,8 @@ compare and the issue the set of conflicts can only shrink, because only the
 head itself is issued, and a write moves from its entry to its record in one
 clock edge.
 
-A head is issued one cycle after an empty-order join and three cycles after
-the previous issue otherwise. The issue sends the first lookup on
+A head is issued one cycle after a read joins an empty order and three
+cycles after the previous issue otherwise. The issue sends the first lookup on
 ``req_tree_lookup``, with incr for a full-line write. The second lookup of a
 partial write, with incr, goes ahead of a new issue on the same port.
 Results come back on ``tree_req_result`` in any order and are registered. A
@@ -254,7 +256,9 @@ of the zeroize.
 Every error of a request is raised once, when its response is decided: at
 the release of a read and at the load of a B. MEM_WRITE is raised for every
 memory write that returns an error, when its response arrives. In LOCKED
-only STATE is raised, and during a zeroize nothing. The error port takes one
+only STATE is raised, and during a zeroize nothing. These rules act at the
+error port's output register, so the choice of the next event depends on
+registers only. The error port takes one
 event per cycle, so a response with an error waits while the previous event
 of its source is pending, and of the events waiting in one cycle the lowest
 code goes first, a read before a write. The error raised with a response is

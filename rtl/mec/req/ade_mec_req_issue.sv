@@ -68,7 +68,6 @@ module ade_mec_req_issue
 
   logic                 issue;
   logic                 head_free;
-  logic                 w_direct;
   logic                 r_direct;
   logic                 queue_pop;
   logic  [         1:0] push_count;
@@ -76,10 +75,10 @@ module ade_mec_req_issue
   join_t                push_second;
   join_t                queue_head;
 
-  // A join goes straight to the head when nothing waits, and its hazard is
-  // compared in the same cycle
+  // A read that joins while nothing waits goes straight to the head, and its
+  // hazard is compared in the same cycle. A write always passes through the
+  // queue, because its line is read from the table.
   assign head_free  = !head_valid_q && (queue_count_q == '0);
-  assign w_direct   = wjoin_valid && head_free;
   assign r_direct   = rjoin_valid && head_free && !wjoin_valid;
   assign queue_head = queue_q[queue_rd_q];
   assign queue_pop  = !head_valid_q && (queue_count_q != '0);
@@ -87,8 +86,8 @@ module ade_mec_req_issue
   always_comb begin
     push_first  = '{tag: wjoin_tag, write: 1'b1, full: wjoin_full};
     push_second = '{tag: rjoin_tag, write: 1'b0, full: 1'b0};
-    push_count  = 2'(wjoin_valid && !w_direct) + 2'(rjoin_valid && !r_direct);
-    if (!wjoin_valid || w_direct) push_first = push_second;
+    push_count  = 2'(wjoin_valid) + 2'(rjoin_valid && !r_direct);
+    if (!wjoin_valid) push_first = push_second;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,8 +121,8 @@ module ade_mec_req_issue
 
   // A head taken from the queue has its line read from the table first, and
   // its hazard compared in the next cycle
-  assign cmp_line  = w_direct ? ent_line[wjoin_tag] : r_direct ? rjoin_line : head_line_q;
-  assign cmp_write = w_direct || (!r_direct && head_write_q);
+  assign cmp_line  = r_direct ? rjoin_line : head_line_q;
+  assign cmp_write = !r_direct && head_write_q;
 
   // Earlier requests of the line: issued entries, of which either one
   // writes, and writes in the completion queue
@@ -146,7 +145,7 @@ module ade_mec_req_issue
       head_valid_q <= 1'b0;
       hz_valid_q   <= 1'b0;
       hz_q         <= 1'b0;
-    end else if (w_direct || r_direct) begin
+    end else if (r_direct) begin
       head_valid_q <= 1'b1;
       hz_valid_q   <= 1'b1;
       hz_q         <= hazard;
@@ -163,12 +162,7 @@ module ade_mec_req_issue
   end
 
   always_ff @(posedge clk) begin
-    if (w_direct) begin
-      head_tag_q   <= wjoin_tag;
-      head_line_q  <= ent_line[wjoin_tag];
-      head_write_q <= 1'b1;
-      head_full_q  <= wjoin_full;
-    end else if (r_direct) begin
+    if (r_direct) begin
       head_tag_q   <= rjoin_tag;
       head_line_q  <= rjoin_line;
       head_write_q <= 1'b0;

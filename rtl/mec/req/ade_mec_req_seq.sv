@@ -507,13 +507,15 @@ module ade_mec_req_seq
   // Write commands
   // ==========================================================================
 
-  logic             mwr_any;
-  logic [TAG_W-1:0] mwr_idx;
-  logic             mpick_valid_q;
-  logic [TAG_W-1:0] mpick_tag_q;
-  logic             wcmd_free;
-  logic             mwr_load;
-  logic [TAG_W-1:0] wcmd_entry_q;
+  logic              mwr_any;
+  logic [ TAG_W-1:0] mwr_idx;
+  logic              mpick_valid_q;
+  logic [ TAG_W-1:0] mpick_tag_q;
+  logic [ TAG_W-1:0] mpick_rec_q;
+  logic [LINE_W-1:0] mpick_line_q;
+  logic              wcmd_free;
+  logic              mwr_load;
+  logic [ TAG_W-1:0] wcmd_entry_q;
 
   ade_mec_req_pick #(
       .N(REQ_DEPTH)
@@ -549,7 +551,11 @@ module ade_mec_req_seq
   end
 
   always_ff @(posedge clk) begin
-    if (mwr_pick) mpick_tag_q <= mwr_idx;
+    if (mwr_pick) begin
+      mpick_tag_q  <= mwr_idx;
+      mpick_rec_q  <= ent_rec[mwr_idx];
+      mpick_line_q <= ent_line[mwr_idx];
+    end
     if (dse_cmd_load) begin
       wcmd <= '{
           tag: dse_rec_q,
@@ -561,11 +567,11 @@ module ade_mec_req_seq
       wcmd_entry_q <= dse_tag_q;
     end else if (mwr_load) begin
       wcmd <= '{
-          tag: ent_rec[mpick_tag_q],
+          tag: mpick_rec_q,
           kind: MEM_MAC,
-          addr: mac_addr(meta_base, ent_line[mpick_tag_q][LINE_W-1:1]),
-          data: mac_data(ent_line[mpick_tag_q][0], cell_mac),
-          strb: mac_strb(ent_line[mpick_tag_q][0])
+          addr: mac_addr(meta_base, mpick_line_q[LINE_W-1:1]),
+          data: mac_data(mpick_line_q[0], cell_mac),
+          strb: mac_strb(mpick_line_q[0])
       };
       wcmd_entry_q <= mpick_tag_q;
     end
