@@ -200,7 +200,8 @@ slot beat (or zero for counter zero) elsewhere, so the merge happens as the
 block is read and no line buffer is written twice. The write pad follows on
 the write lane. The MAC command is sent when ``mac_req_wr_tag`` has arrived,
 with the tag's first 8 bytes at the line's half of the beat and strobes on
-those bytes only. One data sequence runs at a time, so data commands and
+those bytes only. Its stage registers the entry's line and record at the
+pick and forms the command in the next cycle. One data sequence runs at a time, so data commands and
 data jobs keep one order. The write lane port takes pads first, then
 tweaks, then data blocks.
 
