@@ -64,20 +64,25 @@ module ade_mec_req_wcq
   // Records
   // ==========================================================================
 
-  logic        [REQ_DEPTH-1:0] valid_q;
-  logic        [REQ_DEPTH-1:0] left_q;
-  logic        [REQ_DEPTH-1:0] issued_q;
-  logic        [REQ_DEPTH-1:0] sent_q;
+  // State of a record, cleared at allocation
+  typedef struct packed {
+    logic valid;
+    logic left;
+    logic issued;
+    logic sent;
+    logic fail;
+    err_code_e code;
+    logic node;
+    logic [LEVEL_W-1:0] level;
+    logic [1:0] due;
+    logic berr;
+    logic [1:0] mw_due;
+  } rec_state_t;
+
+  rec_state_t                  state_q  [REQ_DEPTH];
   logic        [     ID_W-1:0] id_q     [REQ_DEPTH];
   logic        [   LINE_W-1:0] line_q   [REQ_DEPTH];
   host_check_e                 check_q  [REQ_DEPTH];
-  logic        [REQ_DEPTH-1:0] fail_q;
-  err_code_e                   code_q   [REQ_DEPTH];
-  logic        [REQ_DEPTH-1:0] node_q;
-  logic        [  LEVEL_W-1:0] level_q  [REQ_DEPTH];
-  logic        [          1:0] due_q    [REQ_DEPTH];
-  logic        [REQ_DEPTH-1:0] berr_q;
-  logic        [          1:0] mw_due_q [REQ_DEPTH];
 
   logic        [    TAG_W-1:0] tail_q;
   logic        [    TAG_W-1:0] send_q;
@@ -119,51 +124,32 @@ module ade_mec_req_wcq
     assign alloc_hit = aw_take && (tail_q == REC);
     assign leave_hit = leave_valid && (leave_rec == REC);
     assign cmd_hit   = wcmd_take && (wcmd_take_rec == REC);
-    assign resp_hit  = bresp_valid && !zeroize && (bresp_rec == REC) && (due_q[rec] != '0);
+    assign resp_hit  = bresp_valid && !zeroize && (bresp_rec == REC) && (state_q[rec].due != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_q[rec]  <= 1'b0;
-        left_q[rec]   <= 1'b0;
-        issued_q[rec] <= 1'b0;
-        sent_q[rec]   <= 1'b0;
-        fail_q[rec]   <= 1'b0;
-        code_q[rec]   <= ERR_NONE;
-        node_q[rec]   <= 1'b0;
-        level_q[rec]  <= '0;
-        due_q[rec]    <= '0;
-        berr_q[rec]   <= 1'b0;
-        mw_due_q[rec] <= '0;
+        state_q[rec] <= '0;
       end else if (alloc_hit) begin
-        valid_q[rec]  <= 1'b1;
-        left_q[rec]   <= 1'b0;
-        issued_q[rec] <= 1'b0;
-        sent_q[rec]   <= 1'b0;
-        fail_q[rec]   <= 1'b0;
-        code_q[rec]   <= ERR_NONE;
-        node_q[rec]   <= 1'b0;
-        level_q[rec]  <= '0;
-        due_q[rec]    <= '0;
-        berr_q[rec]   <= 1'b0;
-        mw_due_q[rec] <= '0;
+        state_q[rec]       <= '0;
+        state_q[rec].valid <= 1'b1;
       end else begin
-        if (retire && (retire_q == REC)) valid_q[rec] <= 1'b0;
-        if (send && (send_q == REC)) sent_q[rec] <= 1'b1;
+        if (retire && (retire_q == REC)) state_q[rec].valid <= 1'b0;
+        if (send && (send_q == REC)) state_q[rec].sent <= 1'b1;
         if (leave_hit) begin
-          left_q[rec]   <= 1'b1;
-          issued_q[rec] <= leave_issued;
-          fail_q[rec]   <= leave_fail;
-          code_q[rec]   <= leave_code;
-          node_q[rec]   <= leave_node;
-          level_q[rec]  <= leave_level;
+          state_q[rec].left   <= 1'b1;
+          state_q[rec].issued <= leave_issued;
+          state_q[rec].fail   <= leave_fail;
+          state_q[rec].code   <= leave_code;
+          state_q[rec].node   <= leave_node;
+          state_q[rec].level  <= leave_level;
         end
         if (cmd_hit != resp_hit) begin
-          due_q[rec] <= cmd_hit ? due_q[rec] + 2'd1 : due_q[rec] - 2'd1;
+          state_q[rec].due <= cmd_hit ? state_q[rec].due + 2'd1 : state_q[rec].due - 2'd1;
         end
-        if (resp_hit && bresp_error) berr_q[rec] <= 1'b1;
+        if (resp_hit && bresp_error) state_q[rec].berr <= 1'b1;
         if ((resp_hit && bresp_error && !failmode) != (mw_take && (mw_pick == REC))) begin
-          mw_due_q[rec] <= (resp_hit && bresp_error && !failmode) ? mw_due_q[rec] + 2'd1 :
-              mw_due_q[rec] - 2'd1;
+          state_q[rec].mw_due <= (resp_hit && bresp_error && !failmode) ? state_q[rec].mw_due + 2'd1 :
+              state_q[rec].mw_due - 2'd1;
         end
       end
     end
@@ -180,10 +166,10 @@ module ade_mec_req_wcq
     // has returned. A write that was never issued (refused, or answered
     // during a lock) makes no access and is no hazard. Counted as one, a
     // refused write would wait for its B behind writes that wait for it.
-    assign hz[rec] = valid_q[rec] && left_q[rec] && issued_q[rec] &&
-        (!sent_q[rec] || (due_q[rec] != '0));
+    assign hz[rec] = state_q[rec].valid && state_q[rec].left && state_q[rec].issued &&
+        (!state_q[rec].sent || (state_q[rec].due != '0));
     assign rec_line[rec] = line_q[rec];
-    assign mw_want[rec] = (mw_due_q[rec] != '0);
+    assign mw_want[rec] = (state_q[rec].mw_due != '0);
 
   end
 
@@ -218,8 +204,8 @@ module ade_mec_req_wcq
   err_code_e code;
   logic      node;
 
-  assign head_ready = valid_q[send_q] && left_q[send_q] && !sent_q[send_q] &&
-      ((due_q[send_q] == '0) || failmode);
+  assign head_ready = state_q[send_q].valid && state_q[send_q].left && !state_q[send_q].sent &&
+      ((state_q[send_q].due == '0) || failmode);
 
   always_comb begin
     resp   = RESP_OKAY;
@@ -239,11 +225,11 @@ module ade_mec_req_wcq
     end else if (check_q[send_q] == HCHK_BURST) begin
       resp = RESP_SLVERR;
       code = ERR_BURST;
-    end else if (fail_q[send_q]) begin
+    end else if (state_q[send_q].fail) begin
       resp = RESP_SLVERR;
-      code = code_q[send_q];
-      node = node_q[send_q];
-    end else if (berr_q[send_q]) begin
+      code = state_q[send_q].code;
+      node = state_q[send_q].node;
+    end else if (state_q[send_q].berr) begin
       resp = RESP_SLVERR;
     end
   end
@@ -268,11 +254,11 @@ module ade_mec_req_wcq
   assign err_decerr = decerr;
   assign err_code = code;
   assign err_node = node;
-  assign err_level = level_q[send_q];
+  assign err_level = state_q[send_q].level;
   assign err_line = (code == ERR_STATE) ? '0 : line_q[send_q];
 
   // A record is reused once its B is sent and nothing is due to it
-  assign retire = valid_q[retire_q] && sent_q[retire_q] &&
-      (zeroize || ((due_q[retire_q] == '0) && (mw_due_q[retire_q] == '0)));
+  assign retire = state_q[retire_q].valid && state_q[retire_q].sent &&
+      (zeroize || ((state_q[retire_q].due == '0) && (state_q[retire_q].mw_due == '0)));
 
 endmodule
