@@ -414,6 +414,7 @@ module ade_mec_req
       .wjoin_full  (wlast_full),
       .rjoin_valid (ar_take && !ar_refused && !failmode),
       .rjoin_tag   (ar_tag),
+      .rjoin_offer (host_req_ar_valid && !ar_refused && !failmode),
       .rjoin_line  (ar_line),
       .hz_active   (hz_active),
       .ent_write   (ent_write),

@@ -17,6 +17,8 @@ module ade_mec_req_issue
     input logic              wjoin_full,
     input logic              rjoin_valid,
     input logic [ TAG_W-1:0] rjoin_tag,
+    // A served AR on offer, taken or not
+    input logic              rjoin_offer,
     input logic [LINE_W-1:0] rjoin_line,
 
     // Table and completion queue view
@@ -121,8 +123,13 @@ module ade_mec_req_issue
 
   // A head taken from the queue has its line read from the table first, and
   // its hazard compared in the next cycle
-  assign cmp_line  = r_direct ? rjoin_line : head_line_q;
-  assign cmp_write = !r_direct && head_write_q;
+  // The line compared is chosen from the AR on offer, so the handshake is
+  // not on this path. Its result is kept only when the AR is taken.
+  logic              r_offer;
+
+  assign r_offer   = rjoin_offer && head_free && !wjoin_valid;
+  assign cmp_line  = r_offer ? rjoin_line : head_line_q;
+  assign cmp_write = !r_offer && head_write_q;
 
   // Earlier requests of the line: issued entries, of which either one
   // writes, and writes in the completion queue

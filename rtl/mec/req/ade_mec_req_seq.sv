@@ -185,8 +185,14 @@ module ade_mec_req_seq
     end
   end
 
+  // The job register takes its choice without the zeroize term, whose valid
+  // is dropped anyway, to keep the zeroize input off this path
+  logic rd_pick_tweak;
+
+  assign rd_pick_tweak = rd_tweak_valid && (!rd_pad_any || !rd_turn_q);
+
   always_ff @(posedge clk) begin
-    if (rd_load_tweak) begin
+    if (rd_free && rd_pick_tweak) begin
       rd_job <= '{
           kind: XJOB_TWEAK,
           lane: LANE_READ,
@@ -194,7 +200,7 @@ module ade_mec_req_seq
           beat: '0,
           block: tweak_block(ent_line[rd_tweak_head])
       };
-    end else if (rd_load_pad) begin
+    end else if (rd_free && rd_pad_any) begin
       rd_job <= '{
           kind: XJOB_PAD,
           lane: LANE_READ,
