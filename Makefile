@@ -6,7 +6,10 @@
 # the DEFLATE engine (dfl) and the memory-encryption controller (mec). BLOCK
 # picks one of them; the default runs the record engine and the DEFLATE engine.
 BLOCK      ?= all
-BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl,$(BLOCK))
+BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl mec,$(BLOCK))
+
+# Coverage and layout do not take the memory-encryption controller yet
+SIGNED_LIST := $(filter cte dfl,$(BLOCK_LIST))
 BUILDS     := default min
 BUILD_DIR  := build
 
@@ -162,6 +165,8 @@ test-mec:
 	@test -f dv/mec/Makefile || { echo "test: dv/mec/Makefile is missing"; exit 1; }
 	$(MAKE) -C dv/mec test
 	$(MAKE) -C dv/mec test-min
+	@test -f dv/mec/unit/tree/Makefile || { echo "test: dv/mec/unit/tree is missing"; exit 1; }
+	$(MAKE) -C dv/mec/unit/tree test
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -260,7 +265,7 @@ dfl_GATE_RESET_TB     := dv/gate/ade_dfl_gate_reset_tb.sv
 dfl_GATE_PACKAGE      := rtl/dfl/base/ade_dfl_pkg.sv
 
 # The blocks that hold UNIT, or every block of BLOCK
-pnr_blocks = $(strip $(if $(UNIT),$(foreach block,$(BLOCK_LIST),$(if $(filter $(UNIT),$($(block)_$(1))),$(block))),$(BLOCK_LIST)))
+pnr_blocks = $(strip $(if $(UNIT),$(foreach block,$(SIGNED_LIST),$(if $(filter $(UNIT),$($(block)_$(1))),$(block))),$(SIGNED_LIST)))
 
 # Column titles of the unit summaries that tools/pnr.sh writes
 PNR_HEADER = printf '%-13s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %8s %6s\n' \
@@ -270,7 +275,7 @@ PNR_HEADER = printf '%-13s %7s %9s %7s %8s %4s %8s %8s %8s %8s %8s %8s %8s %8s %
 .PHONY: pnr pnr-block
 
 pnr:
-	@test -n "$(call pnr_blocks,UNITS)" || { echo "pnr: no unit $(UNIT) in $(BLOCK_LIST)"; exit 1; }
+	@test -n "$(call pnr_blocks,UNITS)" || { echo "pnr: no unit $(UNIT) in $(SIGNED_LIST) (layout not yet run for mec)"; exit 1; }
 	@status=0; \
 	for block in $(call pnr_blocks,UNITS); do \
 	  echo "pnr: block $$block"; \
@@ -313,7 +318,7 @@ PNR_DEFAULT_DIR ?= $(PNR_DIR)/default
 
 pnr-default:
 	@test -n "$(call pnr_blocks,PNR_DEFAULT_UNITS)" || \
-	  { echo "pnr-default: no unit $(UNIT) in $(BLOCK_LIST)"; exit 1; }
+	  { echo "pnr-default: no unit $(UNIT) in $(SIGNED_LIST) (layout not yet run for mec)"; exit 1; }
 	@status=0; \
 	for block in $(call pnr_blocks,PNR_DEFAULT_UNITS); do \
 	  echo "pnr-default: block $$block"; \
@@ -368,7 +373,8 @@ equiv-rtl:
 .PHONY: coverage
 
 coverage:
-	$(MAKE) -C dv/coverage COV_BLOCKS="$(BLOCK_LIST)"
+	@test -n "$(SIGNED_LIST)" || { echo "coverage: not yet run for $(BLOCK_LIST)"; exit 1; }
+	$(MAKE) -C dv/coverage COV_BLOCKS="$(SIGNED_LIST)"
 
 # ----------------------------------------------------------------------------
 # Protocol models

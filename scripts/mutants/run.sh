@@ -104,6 +104,11 @@ case "$block" in
   *) default_check="verilator --lint-only -Wno-fatal --top-module ade_cte_top -f rtl/build_default.f -F rtl/ade_sim.f" ;;
 esac
 build_check="${MUTANT_BUILD:-$default_check}"
+# A row of a unit whose own tests do not all pass yet is held out of the run,
+# and doc/known_issues.rst lists it.
+case "$result" in
+  held*) echo "mutant $id: $result"; exit 0 ;;
+esac
 [ -n "$test_command" ] || report "no test named"
 
 # ----------------------------------------------------------------------------
