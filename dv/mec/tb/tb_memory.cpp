@@ -190,8 +190,8 @@ bool MemorySlave::check_request(const char* channel, uint8_t id, uint64_t addres
   const int index = id & 63;
   bool ok = true;
   if (requests_allowed && !requests_allowed(offered)) {
-    fail("cycle %llu: %s 0x%010llx id 0x%02x first offered in cycle %llu, when the block may issue no transaction", at,
-         channel, shown, id, static_cast<unsigned long long>(offered));
+    fail("cycle %llu: %s 0x%010llx id 0x%02x first offered in cycle %llu, where the block may issue no transaction",
+         at, channel, shown, id, static_cast<unsigned long long>(offered));
     ok = false;
   }
   if (burst != 1 || size != 4) {
@@ -283,8 +283,8 @@ void MemorySlave::settle_conflicts() {
 
 void MemorySlave::remove(Transaction* transaction) {
   if (trace) {
-    std::printf("memory: %s id 0x%02x 0x%010llx done\n", transaction->write ? "B" : "last R",
-                transaction->id, static_cast<unsigned long long>(transaction->address));
+    std::printf("memory: %s id 0x%02x 0x%010llx done\n", transaction->write ? "B" : "last R", transaction->id,
+                static_cast<unsigned long long>(transaction->address));
   }
   for (size_t i = 0; i < conflicts_.size();) {
     if (conflicts_[i].later == transaction || conflicts_[i].earlier == transaction) {
@@ -353,6 +353,10 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     r_wait_ = 0;
   }
 
+  // An address held from the cycle before keeps its first offer cycle
+  if (requests.arvalid && !(have_last_ && last_requests_.arvalid && !last_ar_taken_)) ar_offered_ = cycle;
+  if (requests.awvalid && !(have_last_ && last_requests_.awvalid && !last_aw_taken_)) aw_offered_ = cycle;
+
   const bool ar_fire = requests.arvalid && responses_.arready;
   const bool aw_fire = requests.awvalid && responses_.awready;
   const bool w_fire = requests.wvalid && responses_.wready;
@@ -379,17 +383,13 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     }
   }
 
-  // First cycle each request was offered in
-  const bool ar_new = !have_last_ || !last_requests_.arvalid || last_ar_taken_;
-  const bool aw_new = !have_last_ || !last_requests_.awvalid || last_aw_taken_;
-  if (requests.arvalid && ar_new) ar_offered_ = cycle;
-  if (requests.awvalid && aw_new) aw_offered_ = cycle;
-
   if (ar_fire) {
-    accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle, ar_offered_);
+    accept(false, requests.arid, requests.araddr, requests.arlen, requests.arsize, requests.arburst, cycle,
+           ar_offered_);
   }
   if (aw_fire) {
-    accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle, aw_offered_);
+    accept(true, requests.awid, requests.awaddr, requests.awlen, requests.awsize, requests.awburst, cycle,
+           aw_offered_);
   }
   if (w_fire) {
     WBeat beat;
@@ -493,15 +493,15 @@ void MemorySlave::attach_beats(uint64_t cycle) {
 
 void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   write.complete = true;
+  write.due = cycle + static_cast<uint64_t>(knobs.write_latency + jitter());
+  const uint64_t base = write.address & ~uint64_t{15};
   if (trace) {
     std::printf("memory @%llu: W id 0x%02x 0x%010llx landed, strobes 0x%04x\n", static_cast<unsigned long long>(cycle),
                 write.id, static_cast<unsigned long long>(write.address), write.strobes[0]);
   }
-  write.due = cycle + static_cast<uint64_t>(knobs.write_latency + jitter());
-  const uint64_t base = write.address & ~uint64_t{15};
 
   // A MAC write covers the half of the beat its strobes name. A beat with
-  // no strobes writes nothing: it is how a write abandoned by a lock or a
+  // no strobes writes nothing: it is how a write cut short by a lock or a
   // zeroize sends the beats its AW still owes.
   if (!write.exact) {
     const uint16_t strobe = write.strobes[0];

@@ -150,10 +150,9 @@ class MemorySlave {
   int id_index_limit[3] = {64, 64, 64};
   // Areas the design may address, empty to skip the check
   std::function<bool(uint64_t address, int kind, int beats)> address_check;
-  // False when a request first offered in the cycle given may not be issued
-  // (OFF, LOCKED, zeroize). A request offered before stays offered, as AXI
-  // requires, and may be taken later.
-  std::function<bool(uint64_t offered)> requests_allowed;
+  // False for a cycle in which the block may offer no new transaction (OFF,
+  // LOCKED, zeroize). An address offered earlier may be taken later.
+  std::function<bool(uint64_t cycle)> requests_allowed;
 
   // Called in each cycle with the design's outputs before the clock edge,
   // then after it for the inputs of the next cycle
@@ -249,7 +248,7 @@ class MemorySlave {
   bool last_ar_taken_ = false;
   bool last_aw_taken_ = false;
   bool last_w_taken_ = false;
-  uint64_t ar_offered_ = 0;
+  uint64_t ar_offered_ = 0;  // first cycle of the AR or AW on offer
   uint64_t aw_offered_ = 0;
   bool bready_seen_ = false;
   uint64_t r_wait_ = 0;

@@ -22,6 +22,8 @@ void begin(Env& env, const Layout& layout, bool lock) {
   if (env.state() != kStateOff) env.zeroize();
   env.reg_write(kRegCmd, kCmdErrClear);
   env.start(layout, env.chance(0.5), lock);
+  // Zeroize and INIT leave the log, so each round clears it for its own error
+  env.reg_write(kRegCmd, kCmdErrClear);
   env.reg_write(kRegIrqEnable, kIrqAll);
 }
 

@@ -15,11 +15,11 @@ uint8_t memory_resp(Env& env) { return env.chance(0.5) ? kRespSlverr : kRespDece
 
 void clear_log(Env& env) { env.reg_write(kRegCmd, kCmdErrClear); }
 
-// The error log outlives zeroize and INIT, so each case clears it
+// Zeroize and INIT leave the log, so each round clears it for its own error
 void restart(Env& env, const Layout& layout) {
   if (env.state() != kStateOff) env.zeroize();
-  clear_log(env);
   env.start(layout, env.chance(0.5), false);
+  clear_log(env);
 }
 
 void expect_state(Env& env, uint32_t state, const char* when) {
@@ -187,8 +187,8 @@ TB_TEST(mec_parent_counter_limit) {
   const Layout layout = random_layout(env, largest_lines_log(env, 12));
   for (int level = 0; level < 2; ++level) {
     if (env.state() != kStateOff) env.zeroize();
-    clear_log(env);
     env.start(layout, env.chance(0.5), false);
+    clear_log(env);
     const uint64_t node = env.random() % env.layout().nodes(level);
     const uint64_t line = (node << (3 * (level + 1))) + env.random() % (uint64_t{1} << (3 * (level + 1)));
     env.plant_parent_counter(level, node, kCounterLimit - 1);
