@@ -17,10 +17,8 @@ constexpr uint32_t kIrqAll = 0x1f;
 // A region with four node levels where the build allows it
 int attack_lines_log(Env& env) { return largest_lines_log(env, 13); }
 
-// The error log outlives zeroize and INIT, so each case clears it
 void begin(Env& env, const Layout& layout, bool lock) {
   if (env.state() != kStateOff) env.zeroize();
-  env.reg_write(kRegCmd, kCmdErrClear);
   env.start(layout, env.chance(0.5), lock);
   // Zeroize and INIT leave the log, so each round clears it for its own error
   env.reg_write(kRegCmd, kCmdErrClear);
