@@ -4,7 +4,7 @@
 
 # Three blocks share this repository and rtl/common: the record engine (cte),
 # the DEFLATE engine (dfl) and the memory-encryption controller (mec). BLOCK
-# picks one of them; the default runs the record engine and the DEFLATE engine.
+# picks one of them; the default runs all three.
 BLOCK      ?= all
 BLOCK_LIST := $(if $(filter all,$(BLOCK)),cte dfl mec,$(BLOCK))
 
