@@ -282,6 +282,10 @@ void MemorySlave::settle_conflicts() {
 }
 
 void MemorySlave::remove(Transaction* transaction) {
+  if (trace) {
+    std::printf("memory: %s id 0x%02x 0x%010llx done\n", transaction->write ? "B" : "last R", transaction->id,
+                static_cast<unsigned long long>(transaction->address));
+  }
   for (size_t i = 0; i < conflicts_.size();) {
     if (conflicts_[i].later == transaction || conflicts_[i].earlier == transaction) {
       ++unresolved_mac_pairs;
@@ -432,6 +436,11 @@ MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t a
   last_activity = cycle;
   if (log_accesses) accesses_.push_back(make_access(cycle, write, id, address, beats, transaction.resp));
   transactions_.push_back(std::move(entry));
+  if (trace) {
+    std::printf("memory @%llu: %s id 0x%02x 0x%010llx %d beats%s\n", static_cast<unsigned long long>(cycle),
+                write ? "AW" : "AR", id, static_cast<unsigned long long>(address), beats,
+                transaction.resp != kRespOkay ? " (error answer)" : "");
+  }
 
   if (!write && (id >> 6) == kKindData) resolve_mac_reads(transaction);
   if (!write && (id >> 6) == kKindMac) {
@@ -486,11 +495,19 @@ void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   write.complete = true;
   write.due = cycle + static_cast<uint64_t>(knobs.write_latency + jitter());
   const uint64_t base = write.address & ~uint64_t{15};
+  if (trace) {
+    std::printf("memory @%llu: W id 0x%02x 0x%010llx landed, strobes 0x%04x\n", static_cast<unsigned long long>(cycle),
+                write.id, static_cast<unsigned long long>(write.address), write.strobes[0]);
+  }
 
-  // A MAC write covers the half of the beat its strobes name
+  // A MAC write covers the half of the beat its strobes name. A beat with
+  // no strobes writes nothing: it is how a write cut short by a lock or a
+  // zeroize sends the beats its AW still owes.
   if (!write.exact) {
     const uint16_t strobe = write.strobes[0];
-    if (strobe == 0x00ff || strobe == 0xff00) {
+    if (strobe == 0) {
+      write.cover_last = write.cover_first;
+    } else if (strobe == 0x00ff || strobe == 0xff00) {
       write.cover_first = base + (strobe == 0xff00 ? 8 : 0);
       write.cover_last = write.cover_first + 7;
     } else {
@@ -502,8 +519,8 @@ void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   }
 
   for (int beat = 0; beat < write.beats; ++beat) {
-    if ((write.id >> 6) != kKindMac && write.strobes[beat] != 0xffff) {
-      fail("cycle %llu: write id 0x%02x beat %d with strobes 0x%04x, expected all",
+    if ((write.id >> 6) != kKindMac && write.strobes[beat] != 0xffff && write.strobes[beat] != 0) {
+      fail("cycle %llu: write id 0x%02x beat %d with strobes 0x%04x, expected all or none",
            static_cast<unsigned long long>(cycle), write.id, beat, write.strobes[beat]);
     }
     for (int byte = 0; byte < 16; ++byte) {
