@@ -29,20 +29,14 @@ Module                       Contents
 ``ade_mec_req_beat``         beat address step of INCR and WRAP bursts
 ``ade_mec_req_lbuf``         read and write line buffers, zeroize sweep
 ``ade_mec_req_mac``          stored MACs, write tags, MAC compare
-``ade_mec_req_err``          error port and DECERR count
+``ade_mec_req_err``          error port
 ``ade_mec_req_pick``         round-robin pick of one entry
 ``ade_mec_req_pkg``          tweak and J0 blocks, memory addresses, MAC beat
 ===========================  ==================================================
 
-The ports are those of the unit interface, with one addition listed in the
-following table.
-
-==================  =====  ====================================================
-Port                Dir    Meaning
-==================  =====  ====================================================
-req_ctl_decerr      out    pulse: a burst was answered DECERR (counted by the
-                           control unit in DECERR_COUNT, not logged)
-==================  =====  ====================================================
+The ports are those of the unit interface, without the DECERR and burst
+count outputs, because the host port reports those events when it sends the
+response of a refused request.
 
 Request Table
 -------------
@@ -256,8 +250,9 @@ of the zeroize.
 
 Every error of a request is raised once, when its response is decided: at
 the release of a read and at the load of a B. MEM_WRITE is raised for every
-memory write that returns an error, when its response arrives. In LOCKED
-only STATE is raised, and during a zeroize nothing. These rules act at the
+memory write that returns an error, when its response arrives. A refused
+request (STATE, DECERR or BURST) raises nothing here, because the host port
+reports it. In LOCKED and during a zeroize nothing is raised. These rules act at the
 error port's output register, so the choice of the next event depends on
 registers only. The error port takes one
 event per cycle, so a response with an error waits while the previous event
@@ -268,9 +263,6 @@ listed in the following table.
 ===============================================  ==============================
 Cause                                            Error (index)
 ===============================================  ==============================
-refused with STATE                               STATE (0)
-refused with BURST                               BURST (line of the address)
-refused with DECERR                              DECERR count only
 lookup result NODE_MAC or MEM_READ at level m    NODE_MAC or MEM_READ (node
                                                  line >> 3(m + 1), level m)
 lookup result COUNTER, or a partial write whose  COUNTER (line)

@@ -18,9 +18,6 @@ module ade_mec_req
     output logic       req_ctl_zeroized,
     output logic       req_ctl_err_valid,
     output err_event_t req_ctl_err,
-    output logic       req_ctl_decerr,
-    output logic       req_ctl_read_done,
-    output logic       req_ctl_write_done,
 
     // Host port
     input  logic        host_req_ar_valid,
@@ -242,14 +239,12 @@ module ade_mec_req
 
   // Errors
   logic                                     rel_err_valid;
-  logic                                     rel_err_decerr;
   err_code_e                                rel_err_code;
   logic                                     rel_err_node;
   logic        [   LEVEL_W-1:0]             rel_err_level;
   logic        [    LINE_W-1:0]             rel_err_line;
   logic                                     rel_err_busy;
   logic                                     wcq_err_valid;
-  logic                                     wcq_err_decerr;
   err_code_e                                wcq_err_code;
   logic                                     wcq_err_node;
   logic        [   LEVEL_W-1:0]             wcq_err_level;
@@ -610,7 +605,6 @@ module ade_mec_req
       .burst_resp  (burst_resp),
       .burst_zero  (burst_zero),
       .err_valid   (rel_err_valid),
-      .err_decerr  (rel_err_decerr),
       .err_code    (rel_err_code),
       .err_node    (rel_err_node),
       .err_level   (rel_err_level),
@@ -649,7 +643,6 @@ module ade_mec_req
   assign req_host_r = zeroize ?
       '{id: r_beat.id, data: '0, resp: RESP_SLVERR, last: r_beat.last}
       : r_beat;
-  assign req_ctl_read_done = r_valid && req_host_r_ready && r_beat.last;
 
   // ==========================================================================
   // Write completion
@@ -682,7 +675,6 @@ module ade_mec_req
       .b_ready      (req_host_b_ready),
       .b            (b_beat),
       .err_valid    (wcq_err_valid),
-      .err_decerr   (wcq_err_decerr),
       .err_code     (wcq_err_code),
       .err_node     (wcq_err_node),
       .err_level    (wcq_err_level),
@@ -697,7 +689,6 @@ module ade_mec_req
   );
 
   assign req_host_b = zeroize ? '{id: b_beat.id, resp: RESP_SLVERR} : b_beat;
-  assign req_ctl_write_done = req_host_b_valid && req_host_b_ready;
 
   // ==========================================================================
   // Errors and status
@@ -709,14 +700,12 @@ module ade_mec_req
       .quiet    (zeroize),
       .failmode (failmode),
       .rd_valid (rel_err_valid),
-      .rd_decerr(rel_err_decerr),
       .rd_code  (rel_err_code),
       .rd_node  (rel_err_node),
       .rd_level (rel_err_level),
       .rd_line  (rel_err_line),
       .rd_busy  (rel_err_busy),
       .wr_valid (wcq_err_valid),
-      .wr_decerr(wcq_err_decerr),
       .wr_code  (wcq_err_code),
       .wr_node  (wcq_err_node),
       .wr_level (wcq_err_level),
@@ -726,8 +715,7 @@ module ade_mec_req
       .mw_line  (mw_line),
       .mw_take  (mw_take),
       .err_valid(req_ctl_err_valid),
-      .err      (req_ctl_err),
-      .decerr   (req_ctl_decerr)
+      .err      (req_ctl_err)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -47,8 +47,6 @@ module ade_mec_req_chk
     input logic         req_mem_wcmd_ready,
     input req_wcmd_t    req_mem_wcmd,
     input logic         mem_req_wline_sent,
-    input logic         req_ctl_read_done,
-    input logic         req_ctl_write_done,
 
     // Internal
     input logic                                  failmode,
@@ -219,12 +217,6 @@ module ade_mec_req_chk
   a_in_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ar_count_q + aw_count_q) <= (SHADOW_W + 1)'(SHADOW));
-
-  a_read_done :
-  assert property (@(posedge clk) disable iff (!rst_n) req_ctl_read_done == r_end);
-
-  a_write_done :
-  assert property (@(posedge clk) disable iff (!rst_n) req_ctl_write_done == b_take);
 
   // ==========================================================================
   // Release gate

@@ -1,5 +1,5 @@
 // ============================================================================
-// ade_mec_req_err.sv : request errors and DECERR counts onto their ports
+// ade_mec_req_err.sv : request errors onto the control port
 // ============================================================================
 
 module ade_mec_req_err
@@ -8,22 +8,20 @@ module ade_mec_req_err
     input logic clk,
     input logic rst_n,
 
-    // During a zeroize nothing is raised, and in LOCKED only STATE
+    // Nothing is raised during a zeroize or in LOCKED
     input logic quiet,
     input logic failmode,
 
-    // Read response decided with an error or DECERR
+    // Read response decided with an error
     input  logic                    rd_valid,
-    input  logic                    rd_decerr,
     input  err_code_e               rd_code,
     input  logic                    rd_node,
     input  logic      [LEVEL_W-1:0] rd_level,
     input  logic      [ LINE_W-1:0] rd_line,
     output logic                    rd_busy,
 
-    // B decided with an error or DECERR
+    // B decided with an error
     input  logic                    wr_valid,
-    input  logic                    wr_decerr,
     input  err_code_e               wr_code,
     input  logic                    wr_node,
     input  logic      [LEVEL_W-1:0] wr_level,
@@ -36,15 +34,10 @@ module ade_mec_req_err
     output logic              mw_take,
 
     output logic       err_valid,
-    output err_event_t err,
-    output logic       decerr
+    output err_event_t err
 );
 
-  // A DECERR is counted but never logged, so it goes last
-  localparam logic [4:0] RANK_DECERR = 5'h10;
-
   typedef struct packed {
-    logic               decerr;
     err_code_e          code;
     logic               node;
     logic [LEVEL_W-1:0] level;
@@ -60,10 +53,6 @@ module ade_mec_req_err
       if (level >= LEVEL_W'(step)) index = index >> 3;
     end
     return index;
-  endfunction
-
-  function automatic logic [4:0] rank(logic is_decerr, err_code_e code);
-    return is_decerr ? RANK_DECERR : {1'b0, code};
   endfunction
 
   // ==========================================================================
@@ -84,7 +73,7 @@ module ade_mec_req_err
   assign rd_busy  = rd_pend_q;
   assign wr_busy  = wr_pend_q;
 
-  assign mw_event = '{decerr: 1'b0, code: ERR_MEM_WRITE, node: 1'b0, level: '0, line: mw_line};
+  assign mw_event = '{code: ERR_MEM_WRITE, node: 1'b0, level: '0, line: mw_line};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,22 +92,10 @@ module ade_mec_req_err
 
   always_ff @(posedge clk) begin
     if (rd_valid && !rd_pend_q) begin
-      rd_event_q <= '{
-          decerr: rd_decerr,
-          code: rd_code,
-          node: rd_node,
-          level: rd_level,
-          line: rd_line
-      };
+      rd_event_q <= '{code: rd_code, node: rd_node, level: rd_level, line: rd_line};
     end
     if (wr_valid && !wr_pend_q) begin
-      wr_event_q <= '{
-          decerr: wr_decerr,
-          code: wr_code,
-          node: wr_node,
-          level: wr_level,
-          line: wr_line
-      };
+      wr_event_q <= '{code: wr_code, node: wr_node, level: wr_level, line: wr_line};
     end
   end
 
@@ -131,21 +108,10 @@ module ade_mec_req_err
     pick_wr = 1'b0;
     pick_mw = 1'b0;
     if (!quiet) begin
-      if (rd_pend_q && (!wr_pend_q || (rank(
-              rd_event_q.decerr, rd_event_q.code
-          ) <= rank(
-              wr_event_q.decerr, wr_event_q.code
-          ))) && (!mw_valid || (rank(
-              rd_event_q.decerr, rd_event_q.code
-          ) <= rank(
-              1'b0, ERR_MEM_WRITE
-          )))) begin
+      if (rd_pend_q && (!wr_pend_q || (rd_event_q.code <= wr_event_q.code)) &&
+          (!mw_valid || (rd_event_q.code <= ERR_MEM_WRITE))) begin
         pick_rd = 1'b1;
-      end else if (wr_pend_q && (!mw_valid || (rank(
-              wr_event_q.decerr, wr_event_q.code
-          ) <= rank(
-              1'b0, ERR_MEM_WRITE
-          )))) begin
+      end else if (wr_pend_q && (!mw_valid || (wr_event_q.code <= ERR_MEM_WRITE))) begin
         pick_wr = 1'b1;
       end else if (mw_valid) begin
         pick_mw = 1'b1;
@@ -170,14 +136,11 @@ module ade_mec_req_err
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
-      decerr    <= 1'b0;
       err       <= '0;
     end else begin
       // The rules of a lock apply at the port, so the choice above starts
       // from registers only
-      err_valid <= (pick_rd || pick_wr || pick_mw) && !pick.decerr &&
-          (!failmode || (pick.code == ERR_STATE));
-      decerr <= (pick_rd || pick_wr) && pick.decerr && !failmode;
+      err_valid <= (pick_rd || pick_wr || pick_mw) && !failmode;
       if (pick_rd || pick_wr || pick_mw) begin
         err.code  <= pick.code;
         err.node  <= pick.node;

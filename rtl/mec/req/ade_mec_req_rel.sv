@@ -39,7 +39,6 @@ module ade_mec_req_rel
 
     // Error raised with the response
     output logic                    err_valid,
-    output logic                    err_decerr,
     output err_code_e               err_code,
     output logic                    err_node,
     output logic      [LEVEL_W-1:0] err_level,
@@ -105,31 +104,26 @@ module ade_mec_req_rel
   logic      raise;
   axi_resp_e resp;
   logic      zero;
-  logic      decerr;
   err_code_e code;
   logic      node;
 
   assign ready = head_valid && rel_ready[head.tag];
 
   always_comb begin
-    resp   = RESP_OKAY;
-    zero   = 1'b1;
-    decerr = 1'b0;
-    code   = ERR_NONE;
-    node   = 1'b0;
+    resp = RESP_OKAY;
+    zero = 1'b1;
+    code = ERR_NONE;
+    node = 1'b0;
     if (zeroize) begin
       resp = RESP_SLVERR;
     end else if (head.check == HCHK_STATE) begin
       resp = RESP_SLVERR;
-      code = ERR_STATE;
     end else if (failmode) begin
       resp = RESP_SLVERR;
     end else if (head.check == HCHK_DECERR) begin
-      resp   = RESP_DECERR;
-      decerr = 1'b1;
+      resp = RESP_DECERR;
     end else if (head.check == HCHK_BURST) begin
       resp = RESP_SLVERR;
-      code = ERR_BURST;
     end else if (rel_fail[head.tag]) begin
       resp = RESP_SLVERR;
       code = ent_code[head.tag];
@@ -139,7 +133,7 @@ module ade_mec_req_rel
     end
   end
 
-  assign raise         = (code != ERR_NONE) || decerr;
+  assign raise         = code != ERR_NONE;
   assign release_burst = ready && burst_ready && !(raise && err_busy);
 
   assign burst_valid   = ready && !(raise && err_busy);
@@ -152,12 +146,10 @@ module ade_mec_req_rel
   assign burst_resp    = resp;
   assign burst_zero    = zero;
 
-  // STATE is reported with index 0
   assign err_valid     = release_burst && raise;
-  assign err_decerr    = decerr;
   assign err_code      = code;
   assign err_node      = node;
   assign err_level     = ent_level[head.tag];
-  assign err_line      = (code == ERR_STATE) ? '0 : ent_line[head.tag];
+  assign err_line      = ent_line[head.tag];
 
 endmodule

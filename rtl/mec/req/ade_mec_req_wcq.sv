@@ -42,7 +42,6 @@ module ade_mec_req_wcq
 
     // Error raised with the response, and failed memory writes
     output logic                    err_valid,
-    output logic                    err_decerr,
     output err_code_e               err_code,
     output logic                    err_node,
     output logic      [LEVEL_W-1:0] err_level,
@@ -200,7 +199,6 @@ module ade_mec_req_wcq
   logic      raise;
   logic      b_free;
   axi_resp_e resp;
-  logic      decerr;
   err_code_e code;
   logic      node;
 
@@ -208,23 +206,19 @@ module ade_mec_req_wcq
       ((state_q[send_q].due == '0) || failmode);
 
   always_comb begin
-    resp   = RESP_OKAY;
-    decerr = 1'b0;
-    code   = ERR_NONE;
-    node   = 1'b0;
+    resp = RESP_OKAY;
+    code = ERR_NONE;
+    node = 1'b0;
     if (zeroize) begin
       resp = RESP_SLVERR;
     end else if (check_q[send_q] == HCHK_STATE) begin
       resp = RESP_SLVERR;
-      code = ERR_STATE;
     end else if (failmode) begin
       resp = RESP_SLVERR;
     end else if (check_q[send_q] == HCHK_DECERR) begin
-      resp   = RESP_DECERR;
-      decerr = 1'b1;
+      resp = RESP_DECERR;
     end else if (check_q[send_q] == HCHK_BURST) begin
       resp = RESP_SLVERR;
-      code = ERR_BURST;
     end else if (state_q[send_q].fail) begin
       resp = RESP_SLVERR;
       code = state_q[send_q].code;
@@ -234,7 +228,7 @@ module ade_mec_req_wcq
     end
   end
 
-  assign raise  = (code != ERR_NONE) || decerr;
+  assign raise  = code != ERR_NONE;
   assign b_free = !b_valid || b_ready;
   assign send   = b_free && head_ready && !(raise && err_busy);
 
@@ -251,11 +245,10 @@ module ade_mec_req_wcq
   end
 
   assign err_valid = send && raise;
-  assign err_decerr = decerr;
   assign err_code = code;
   assign err_node = node;
   assign err_level = state_q[send_q].level;
-  assign err_line = (code == ERR_STATE) ? '0 : line_q[send_q];
+  assign err_line = line_q[send_q];
 
   // A record is reused once its B is sent and nothing is due to it
   assign retire = state_q[retire_q].valid && state_q[retire_q].sent &&

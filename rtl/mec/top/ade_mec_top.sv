@@ -419,13 +419,7 @@ module ade_mec_top
       .mem_req_bresp_valid     (mem_req_bresp_valid),
       .mem_req_bresp           (mem_req_bresp),
       .req_ctl_err_valid       (req_ctl_err_valid),
-      .req_ctl_err             (req_ctl_err),
-      // DECERR and the burst counts are taken from the host port
-      /* verilator lint_off PINCONNECTEMPTY */
-      .req_ctl_decerr          (),
-      .req_ctl_read_done       (),
-      .req_ctl_write_done      ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .req_ctl_err             (req_ctl_err)
   );
 
   // ==========================================================================
