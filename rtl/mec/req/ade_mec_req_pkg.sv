@@ -24,10 +24,10 @@ package ade_mec_req_pkg;
     return {base + BASE_W'(line[LINE_W-1:6]), line[5:0], 6'd0};
   endfunction
 
-  // The MAC of line i sits at META_BASE + 8i, in the 16-byte beat of the
-  // line pair i / 2
-  function automatic logic [MADDR_W-1:0] mac_addr(logic [BASE_W-1:0] base, logic [LINE_W-2:0] pair);
-    return {base + BASE_W'(pair[LINE_W-2:8]), pair[7:0], 4'd0};
+  // The MAC of line i sits at META_BASE + 8i. The address is sent unrounded
+  // and the memory port rounds it to the 16-byte beat.
+  function automatic logic [MADDR_W-1:0] mac_addr(logic [BASE_W-1:0] base, logic [LINE_W-1:0] line);
+    return {base + BASE_W'(line[LINE_W-1:9]), line[8:0], 3'd0};
   endfunction
 
   function automatic logic [DATA_W-1:0] mac_data(logic odd, logic [DATA_MAC_W-1:0] mac);

@@ -501,7 +501,7 @@ module ade_mec_req_seq
           :
           mac_addr
           (
-              meta_base, rcmd_line_q[LINE_W-1:1]
+              meta_base, rcmd_line_q
           )
       };
 
@@ -575,7 +575,7 @@ module ade_mec_req_seq
       wcmd <= '{
           tag: mpick_rec_q,
           kind: MEM_MAC,
-          addr: mac_addr(meta_base, mpick_line_q[LINE_W-1:1]),
+          addr: mac_addr(meta_base, mpick_line_q),
           data: mac_data(mpick_line_q[0], cell_mac),
           strb: mac_strb(mpick_line_q[0])
       };
