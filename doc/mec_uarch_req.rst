@@ -52,6 +52,13 @@ record. When a single entry is free and both channels want it, they take it
 by turns, so a read stream can not starve the writes. No request is taken
 in the first cycle after reset.
 
+A read frees its entry once its beats have been read into the R output
+queue, and a write record is reused once its B is loaded, so the entries
+alone do not bound the bursts that the host sees in flight. Two counters
+therefore hold the reads from AR to the last R beat taken and the writes
+from AW to the B taken, and an AR or an AW is refused while its counter
+stands at REQ_DEPTH.
+
 The state of each entry is held in flops and is listed in the following
 table. Allocation clears every field.
 

@@ -269,8 +269,31 @@ module ade_mec_req
     end
   end
 
-  assign host_req_ar_ready = ar_room && ports_ready_q;
-  assign host_req_aw_ready = aw_room && ports_ready_q;
+  // A read's entry is free once its beats are in the R queue, and a write
+  // record once its B is loaded, so the bursts answered but not yet taken by
+  // the host are counted to keep each direction within REQ_DEPTH
+  localparam int FLIGHT_W = $clog2(REQ_DEPTH + 1);
+
+  logic [FLIGHT_W-1:0] reads_q;
+  logic [FLIGHT_W-1:0] writes_q;
+  logic                read_end;
+  logic                write_end;
+
+  assign read_end  = req_host_r_valid && req_host_r_ready && req_host_r.last;
+  assign write_end = req_host_b_valid && req_host_b_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+    end else begin
+      reads_q  <= reads_q + FLIGHT_W'(ar_take) - FLIGHT_W'(read_end);
+      writes_q <= writes_q + FLIGHT_W'(aw_take) - FLIGHT_W'(write_end);
+    end
+  end
+
+  assign host_req_ar_ready = ar_room && ports_ready_q && (reads_q != FLIGHT_W'(REQ_DEPTH));
+  assign host_req_aw_ready = aw_room && ports_ready_q && (writes_q != FLIGHT_W'(REQ_DEPTH));
   assign ar_take           = host_req_ar_valid && host_req_ar_ready;
   assign aw_take           = host_req_aw_valid && host_req_aw_ready;
   assign ar_refused        = (host_req_ar.check != HCHK_OK);
