@@ -202,7 +202,10 @@ block is read and no line buffer is written twice. The write pad follows on
 the write lane. The MAC command is sent when ``mac_req_wr_tag`` has arrived,
 with the tag's first 8 bytes at the line's half of the beat and strobes on
 those bytes only. Its stage registers the entry's line and record at the
-pick and forms the command in the next cycle. One data sequence runs at a time, so data commands and
+pick and forms the command in the next cycle. A MAC command goes ahead of
+the data command of the running sequence, because it lets its write leave
+the table, while a data command would only wait in the memory port for
+beats that the XTS unit has not yet produced. One data sequence runs at a time, so data commands and
 data jobs keep one order. The write lane port takes pads first, then
 tweaks, then data blocks.
 

@@ -89,7 +89,7 @@ module ade_mec_mem
   localparam int INDEX_W = ID_W - 2;
   localparam int SLOTS = 2 ** SLOT_W;
   localparam int WDATA_DEPTH = MEM_WQ_LINES * LINE_BEATS;
-  localparam int W_ORDER_DEPTH = 4;
+  localparam int W_ORDER_DEPTH = MEM_WQ_LINES;
   localparam int W_OWED_W = $clog2(W_ORDER_DEPTH + 1);
   localparam int COUNT_W = 8;
 

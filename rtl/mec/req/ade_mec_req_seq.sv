@@ -534,10 +534,12 @@ module ade_mec_req_seq
       .index(mwr_idx)
   );
 
-  // The data command of the running sequence goes first
+  // A MAC command goes ahead of the data command of the running sequence.
+  // It lets its write leave the table, and the data command would only wait
+  // in the memory port for beats the XTS unit has not produced yet.
   assign wcmd_free    = !wcmd_valid || wcmd_ready;
-  assign dse_cmd_load = wcmd_free && dse_busy_q && dse_cmd_q && !zeroize;
-  assign mwr_load     = wcmd_free && mpick_valid_q && !dse_cmd_load && !zeroize;
+  assign mwr_load     = wcmd_free && mpick_valid_q && !zeroize;
+  assign dse_cmd_load = wcmd_free && dse_busy_q && dse_cmd_q && !mpick_valid_q && !zeroize;
   assign mwr_pick     = !mpick_valid_q && mwr_any && !zeroize;
   assign mwr_pick_tag = mwr_idx;
   assign cell_tag     = mpick_tag_q;
