@@ -29,20 +29,14 @@ Module                       Contents
 ``ade_mec_req_beat``         beat address step of INCR and WRAP bursts
 ``ade_mec_req_lbuf``         read and write line buffers, zeroize sweep
 ``ade_mec_req_mac``          stored MACs, write tags, MAC compare
-``ade_mec_req_err``          error port and DECERR count
+``ade_mec_req_err``          error port
 ``ade_mec_req_pick``         round-robin pick of one entry
 ``ade_mec_req_pkg``          tweak and J0 blocks, memory addresses, MAC beat
 ===========================  ==================================================
 
-The ports are those of the unit interface, with one addition listed in the
-following table.
-
-==================  =====  ====================================================
-Port                Dir    Meaning
-==================  =====  ====================================================
-req_ctl_decerr      out    pulse: a burst was answered DECERR (counted by the
-                           control unit in DECERR_COUNT, not logged)
-==================  =====  ====================================================
+The ports are those of the unit interface, without the DECERR and burst
+count outputs, because the host port reports those events when it sends the
+response of a refused request.
 
 Request Table
 -------------
@@ -57,6 +51,13 @@ REQ_DEPTH / 2 entries hold writes and the write completion queue has a free
 record. When a single entry is free and both channels want it, they take it
 by turns, so a read stream can not starve the writes. No request is taken
 in the first cycle after reset.
+
+A read frees its entry once its beats have been read into the R output
+queue, and a write record is reused once its B is loaded, so the entries
+alone do not bound the bursts that the host sees in flight. Two counters
+therefore hold the reads from AR to the last R beat taken and the writes
+from AW to the B taken, and an AR or an AW is refused while its counter
+stands at REQ_DEPTH.
 
 The state of each entry is held in flops and is listed in the following
 table. Allocation clears every field.
@@ -201,7 +202,10 @@ block is read and no line buffer is written twice. The write pad follows on
 the write lane. The MAC command is sent when ``mac_req_wr_tag`` has arrived,
 with the tag's first 8 bytes at the line's half of the beat and strobes on
 those bytes only. Its stage registers the entry's line and record at the
-pick and forms the command in the next cycle. One data sequence runs at a time, so data commands and
+pick and forms the command in the next cycle. A MAC command goes ahead of
+the data command of the running sequence, because it lets its write leave
+the table, while a data command would only wait in the memory port for
+beats that the XTS unit has not yet produced. One data sequence runs at a time, so data commands and
 data jobs keep one order. The write lane port takes pads first, then
 tweaks, then data blocks.
 
@@ -256,8 +260,9 @@ of the zeroize.
 
 Every error of a request is raised once, when its response is decided: at
 the release of a read and at the load of a B. MEM_WRITE is raised for every
-memory write that returns an error, when its response arrives. In LOCKED
-only STATE is raised, and during a zeroize nothing. These rules act at the
+memory write that returns an error, when its response arrives. A refused
+request (STATE, DECERR or BURST) raises nothing here, because the host port
+reports it. In LOCKED and during a zeroize nothing is raised. These rules act at the
 error port's output register, so the choice of the next event depends on
 registers only. The error port takes one
 event per cycle, so a response with an error waits while the previous event
@@ -268,9 +273,6 @@ listed in the following table.
 ===============================================  ==============================
 Cause                                            Error (index)
 ===============================================  ==============================
-refused with STATE                               STATE (0)
-refused with BURST                               BURST (line of the address)
-refused with DECERR                              DECERR count only
 lookup result NODE_MAC or MEM_READ at level m    NODE_MAC or MEM_READ (node
                                                  line >> 3(m + 1), level m)
 lookup result COUNTER, or a partial write whose  COUNTER (line)
