@@ -16,9 +16,9 @@ Part           Contents                                                      Siz
 =============  ============================================================  ==========
 AR register    ID, address, len of the next read                             1
 AW register    ID, address, len, and the W order entry of the next write     1
-u_w_order      ``ade_fifo`` of W order entries: kind, and the beat and        4
+u_w_order      ``ade_fifo`` of W order entries: kind, and the beat and        8
                strobes of a MAC write
-u_wdata        ``ade_fifo`` of ciphertext blocks from the XTS unit           16 blocks
+u_wdata        ``ade_fifo`` of ciphertext blocks from the XTS unit           32 blocks
 W register     beat, strobes, last and kind of the next W beat               1
 u_r_skid       R beat parked while its tweak is missing                      1
 B register     ID and response of the last B                                 1
@@ -65,7 +65,7 @@ W order
 
 The AW register also holds the W order entry of its write. The entry enters
 ``u_w_order`` in the cycle the AW is sent, so a W beat is never offered
-before its AW. An AW is loaded only while fewer than four AWs owe W beats,
+before its AW. An AW is loaded only while fewer than MEM_WQ_LINES AWs owe W beats,
 counted from the load to the last W beat, so the queue never overflows. The W
 register loads the next beat of the head entry when its source has one: the
 data queue for DATA, the tree unit for NODE, and the entry itself for MAC.
