@@ -23,6 +23,12 @@ following table. The test runner reports each of them as an expected failure.
        the failed record wrote, as the specification states, and the words
        it did not write keep plaintext of earlier records that passed
        (section 3, Open buffer residue).
+   * - mec_mc04_write_rate_128
+     - Measures the memory-encryption controller's sequential full-line
+       write rate at AES-128 and misses the target of 8 bytes per cycle
+       (section 2).
+   * - mec_mc04_write_rate_256
+     - The same at AES-256 (section 2).
 
 2 Missed Targets
 ================
@@ -46,6 +52,17 @@ following table.
        bucket, 25 % longer than the plaintext. seal_out carries 8 bytes per
        cycle, so the output port bounds the rate at about 6.4 plaintext bytes
        per cycle. Meeting the target would need a wider seal output.
+   * - Memory-encryption controller, sequential full-line writes
+       (``make test``, ``mec_mc04_write_rate_128`` and ``_256``)
+     - 5.65 B/cycle (AES-128), 5.39 B/cycle (AES-256)
+     - 8 B/cycle
+     - A write holds its request entry for about 155 cycles from AW, where
+       the plan expects about 75, because the tree unit returns lookup
+       results in batches of eight, often 116 to 130 cycles apart, on a
+       dirty and full metadata cache (a fetch waits for its victim's
+       write-back, then for the parent increment). The request unit also
+       runs one data sequence at a time. With the metadata cached the rate
+       is 7.82 and 6.79 B/cycle.
 
 3 Weaknesses and Open Points
 ============================
@@ -305,3 +322,76 @@ following table.
    * - Untested from the ports
      - The saturation of IN_BYTES needs an input packet above 16 MiB and is
        not tested.
+
+5 Memory-Encryption Controller Open Points
+==========================================
+
+The memory-encryption controller is built with all seven units wired in
+``ade_mec_top`` and runs its top-level tests, its tree unit bench and its
+Murphi models. It is not released. Its failing tests are in section 1, and
+its other open points, the checks not yet run and the weaknesses found so
+far are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - Coverage not yet run
+     - ``make coverage`` measures the record engine and the DEFLATE engine
+       only. Line, branch and cover-point coverage of the controller has not
+       been measured, and ``make coverage BLOCK=mec`` fails with that
+       message.
+   * - Formal proofs not yet run
+     - The properties of the plan (no R beat before its compare has passed,
+       one response per accepted request, an inclusive cache with unique
+       tags and exact child counts that never evicts a pinned entry or one
+       with cached children, and the memory ordering rule) are concurrent
+       assertions in the checkers, run in every simulation. No SymbiYosys
+       proof of them is in ``make formal``.
+   * - Layout not yet run
+     - ``make pnr`` and ``make pnr-default`` take the record engine and the
+       DEFLATE engine only, and fail for ``BLOCK=mec``. The controller has
+       no layout settings, and its XTS unit (about 233,000 cells) and MAC
+       unit (about 125,000) are far above the 40,000 cells up to which a
+       block is laid out whole.
+   * - Mutant rows held
+     - Rows 62 to 91 of ``scripts/mutants/table.csv`` are the controller's
+       30 rows, drawn once and committed before any run. The 10 rows of the
+       tree unit run in ``make mutants`` against the tree unit bench, whose
+       tests pass. The other 20 rows carry the result ``held``: ``make
+       mutants`` prints them and does not run them, because the controller's
+       top-level list still has failing tests (section 1). They join when
+       that list passes.
+   * - Memory W beats wait for their AW
+     - The memory port offers the W beats of a write only after its AW has
+       been accepted. AXI lets a slave wait for WVALID before it raises
+       AWREADY, and such a slave would never take the AW, so the port can
+       hang against it. The harness memory and the datasheet (section 7)
+       take AW first. The fix is to queue the W order entry when the AW is
+       offered, not when it is accepted.
+   * - Init rate
+     - The plan gives one node per 4 cycles for the init engine. The tree
+       unit measures about 8.7 cycles per node at the default build and 17.4
+       at the minimum, against a 64-cycle memory, because node writes in
+       flight are limited by the 2^SLOT_W memory IDs of the tree unit and
+       the WB_DEPTH write-lane node contexts of the MAC unit. The datasheet
+       states the rate as measured.
+   * - Walk lookups
+     - A walk looks up one level every two cycles, where the plan gives one
+       level per cycle.
+   * - Thin synthesis margins
+     - ``make synth BLOCK=mec`` was run once on the whole block at the slow
+       corner, on the RTL before the last fixes of the request unit (error
+       reports, MAC addresses, bursts in flight, command order). Every unit and the top meet 480 MHz on the estimate that the
+       target checks, but thinly for ade_mec_ctl (+0.1 ps), ade_mec_req
+       (+6.5 ps), ade_mec_tree (+6.6 ps) and the top (+17.8 ps). The
+       netlist as written misses in ade_mec_ctl (-90.8 ps), ade_mec_tree
+       (-13.6 ps) and the top (-246.4 ps). These paths were not yet
+       pipelined further.
+   * - Register same-cycle case open
+     - A zeroize acts on the ports from the cycle after its CMD write takes
+       effect, because the control unit's zeroize output is registered. The
+       datasheet states this. Acting in the same cycle would need a path
+       from the register port to every unit.
