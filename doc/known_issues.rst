@@ -395,3 +395,9 @@ far are listed in the following table.
        effect, because the control unit's zeroize output is registered. The
        datasheet states this. Acting in the same cycle would need a path
        from the register port to every unit.
+   * - Repeated testbench pieces
+     - The argument parsing of ``dv/mec/tb/tb_main.cpp`` and parts of the
+       register and reset drivers of ``dv/mec/tb/tb_env.cpp`` repeat those of
+       the other blocks' harnesses (``dv/tb``, ``dv/dfl/tb``), and the
+       control unit's register-port instance repeats the other blocks'. They
+       were not moved to ``dv/common``.
