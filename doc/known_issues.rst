@@ -401,3 +401,11 @@ far are listed in the following table.
        the other blocks' harnesses (``dv/tb``, ``dv/dfl/tb``), and the
        control unit's register-port instance repeats the other blocks'. They
        were not moved to ``dv/common``.
+   * - Tree unit mutants waived
+     - Two of the tree unit's mutant rows survive their bench and are waived
+       with their reasons in the table. Row 79 changes the tree height of
+       regions of 2^25 lines or more, which no test runs because their INIT
+       writes over 4 million nodes. Row 85 turns the round-robin pick of the
+       tree unit's operation arbiter into a fixed priority, and no test
+       bounds how long a request lookup waits behind walk and parent
+       operations.
