@@ -50,9 +50,13 @@ Span span_of(Env& env, int first, int end) {
 }
 
 void report(Env& env, const char* name, const Span& span, double target, bool enforce) {
-  std::printf("target: %s: %llu bytes in %llu cycles, %.2f bytes per cycle%s%.1f\n", name,
+  char aim[64] = ", reported";
+  if (target > 0.0) {
+    std::snprintf(aim, sizeof(aim), enforce ? ", required at least %.1f" : ", reported, planned about %.1f", target);
+  }
+  std::printf("target: %s: %llu bytes in %llu cycles, %.2f bytes per cycle%s\n", name,
               static_cast<unsigned long long>(span.bytes), static_cast<unsigned long long>(span.cycles()), span.rate(),
-              enforce ? ", required at least " : ", reported, planned about ", target);
+              aim);
   if (enforce && span.rate() < target) {
     env.fail("%s: %.2f bytes per cycle, below the target of %.1f", name, span.rate(), target);
   }
