@@ -229,12 +229,15 @@ following table.
        reports the point as NOT RUN without failing. CI does not set it, and
        the point has not been hit in a coverage run yet.
    * - CI time
-     - ``bash .ci/run`` on a clean clone took 1,977 s (33 minutes) on 8
-       otherwise idle cores, against an aim of half an hour. An earlier run
-       of the same checks took 1,879 s. Most of the time
-       added with the DEFLATE engine goes into ``make coverage``, whose two
-       DEFLATE coverage builds spend most of their compile time in the
-       largest generated files, which hold the coverage setup.
+     - ``bash .ci/run`` on a clean clone took 3,093 s (52 minutes) on 8
+       cores with other work beside it, against an aim of half an hour.
+       Before the memory-encryption controller joined, it took 1,977 s on
+       idle cores. The controller adds about 12 minutes of lint, elab and
+       tests (its tree unit bench builds and runs at both builds) and its
+       tree unit mutant rows, and the decoder stage proofs add about 390 s
+       of one core beside the simulations. Of the rest, most goes into
+       ``make coverage``, whose two DEFLATE coverage builds spend most of
+       their compile time in the largest generated files.
    * - Proof helpers without a simulation twin
      - To close the induction, the copy engine proof also asserts the
        pointers of its queues, the order of tokens in the token queue, the
