@@ -232,10 +232,10 @@ following table.
      - ``bash .ci/run`` on a clean clone took 3,093 s (52 minutes) on 8
        cores with other work beside it, against an aim of half an hour.
        Before the memory-encryption controller joined, it took 1,977 s on
-       idle cores. The controller adds about 12 minutes of lint, elab and
-       tests (its tree unit bench builds and runs at both builds) and its
-       tree unit mutant rows, and the decoder stage proofs add about 390 s
-       of one core beside the simulations. Of the rest, most goes into
+       idle cores. The controller adds its lint, elab and tests (its tree unit
+       bench builds and runs at both builds) and its tree unit mutant rows,
+       which were not timed apart, and the decoder stage proofs add about
+       390 s of one core beside the simulations. Of the rest, most goes into
        ``make coverage``, whose two DEFLATE coverage builds spend most of
        their compile time in the largest generated files.
    * - Proof helpers without a simulation twin
