@@ -32,8 +32,13 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # The block is placed beside logic on the same clock. Inputs arrive up to a
 # fifth of the period late and outputs must be ready a fifth of the period
 # early. The minimum delays set the hold window at the ports.
+#
+# The units are laid out alone with these same values, so the hold budget of
+# a receiving unit must not count on more than a driving unit is held to.
+# An output is only held to change no earlier than the clock edge, so every
+# input must also be taken as changing from the edge on.
 set input_delay_max   [expr {$clock_period * 0.20}]
-set input_delay_min   [expr {$clock_period * 0.05}]
+set input_delay_min   0
 set output_delay_max  [expr {$clock_period * 0.20}]
 set output_delay_min  0
 
