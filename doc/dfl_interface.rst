@@ -103,10 +103,11 @@ ever dropped. ``job_ready`` depends on ``job_op`` in the same cycle.
 
 Every accepted job consumes exactly one input packet on its direction's input
 stream and produces exactly one output packet on its direction's output
-stream and one completion. Within a direction, packets are taken, output
-packets are sent and completions are pushed in job order. Between the
-directions the order is free. An input stream is ready only while a job of its
-direction is being served, so a packet sent without a job waits.
+stream and one completion. The error beat and completion of a failed job can
+come before the rest of its packet is taken. Within a direction, packets are
+taken, output packets are sent and completions are pushed in job order.
+Between the directions the order is free. An input stream is ready only while
+a job of its direction is being served, so a packet sent without a job waits.
 
 A compress job accepts every length from 0 to 2^24 - 1. A decompress job needs
 ``job_in_len`` of at least 1, and ``job_out_max`` from 0 to 2^24 - 1.
@@ -445,12 +446,13 @@ bits.
 
 The registers are 32 bits wide at 12-bit byte addresses. Address bits [1:0]
 are ignored. Every access completes with OKAY, and every undefined address
-reads zero. A write needs its address and data, in either order or in the
-same cycle, and takes effect in the cycle after both have been taken. The
-write address and write data channels each take at most one transfer every
-two cycles. The read channel takes a read in every cycle in which the read
-data channel is free, and its data is valid in the next cycle. The registers
-are listed in the following table.
+reads zero. Bits that no field names read zero and ignore writes. A write
+needs its address and data, in either order or in the same cycle, and takes
+effect in the cycle after both have been taken. The write address and write
+data channels each take at most one transfer every two cycles. The read
+channel takes a read in every cycle in which the read data channel is free,
+and its data is valid in the next cycle. The registers are listed in the
+following table.
 
 ======  ============  ======  ==============================================================
 Offset  Name          Access  Fields
@@ -491,8 +493,8 @@ table.
 ======================================  ==========================================
 Requests in one cycle                   Outcome
 ======================================  ==========================================
-AXI4-Lite read and write, same          both are served, the read returns the value
-register                                before the write
+AXI4-Lite read and write, same          both are served, the read returns the
+register                                value before the write
 CPL3 read and a completion push         both happen, CPL_COUNT is unchanged
 CPL3 read of an empty queue and a       the read returns zero and pops nothing,
 completion push                         CPL_COUNT goes from 0 to 1

@@ -66,7 +66,8 @@ job_op               in     1            0 seal, 1 open
 job_ctx              in     8            context
 job_tag              in     8            job tag, returned in the completion
 job_len              in     16           seal: plaintext length L; open: sealed length
-job_gran             in     2            seal granule code (0: 64, 1: 256, 2: 1024, 3: 4096)
+job_gran             in     2            seal granule code (0: 64, 1: 256, 2: 1024,
+                                         3: 4096)
 key_valid/ready      in     1            key load handshake
 key_ctx              in     CTX_W        context to load
 key_size             in     1            0: AES-128 (key_data[127:0]), 1: AES-256
@@ -112,9 +113,10 @@ accepted jobs without completion plus the unread completions is below
 CPL_DEPTH, and the post-reset sweep has ended. An accepted job therefore never
 waits on the other direction and no completion is ever dropped.
 
-A failed job still takes its whole input packet up to ``tlast``. The input
-stream of a direction is ready only while a job of that direction is being
-served, so a packet sent without a job waits.
+A failed job still takes its whole input packet up to ``tlast``. Its error
+beat and completion can come before the rest of its packet is taken, except
+as section 6.1 states. The input stream of a direction is ready only while a
+job of that direction is being served, so a packet sent without a job waits.
 
 2.4 Key port
 ------------
@@ -243,7 +245,8 @@ bytes.
 The seal input accepts the first beat of a record only in a seal cycle, and
 only when the record's output phase can not overlap the previous record's and
 the buffers it needs are free. Every wait falls before the first beat. After
-the first beat, every beat offered is taken in the cycle it is offered.
+the first beat, every beat offered is taken in the cycle it is offered. This
+holds for the packet of every seal job, a failed one too.
 
 The seal latency is counted from the cycle the first seal_in beat is taken to
 the cycle the last seal_out beat is taken, with every beat of the input packet
@@ -258,7 +261,11 @@ key size, earlier record and open-path load. C_SEAL is given in section 10.
 
 Seal throughput is counted as plaintext bytes per cycle over a run of equal
 records offered back to back, from the first input beat of the first record to
-the first input beat of the last, with the open path loaded.
+the first input beat of the last, with the open path loaded. The open output
+rate is counted in the same way, as plaintext bytes per cycle over a run of
+equal records opened back to back with open_out ready and the seal path idle,
+from the first open_in beat of the first record to the first open_in beat of
+the last.
 
 5.2 Output
 ----------
@@ -438,10 +445,11 @@ when the bound has passed.
 
 The registers are 32 bits wide at 12-bit byte addresses. Address bits [1:0]
 are ignored. Every access completes with OKAY, and every undefined address
-reads zero. A write takes effect in the cycle after both its address and data
-have been taken and a response slot is free. The ZEROIZE write is accepted in
-that cycle. ZEROIZE_BUSY is set for the following 15 cycles, and
-ZEROIZE_DONE is set 16 cycles after acceptance. STATUS.KEY_BUSY is set while
+reads zero. Bits that no field names read zero and ignore writes. A write
+takes effect in the cycle after both its address and data have been taken and
+a response slot is free. The ZEROIZE write is accepted in that cycle. Reads
+served 1 to 15 cycles after acceptance see ZEROIZE_BUSY, and reads from 16
+cycles after acceptance on see ZEROIZE_DONE. STATUS.KEY_BUSY is set while
 any key load is held, and CTX_STATE.LOAD_PENDING while a load for the selected
 context is held. A write needs its
 address and data, in either order or in the same cycle, and the response
@@ -463,7 +471,8 @@ Offset  Name          Access  Fields
 0x018   IRQ_STATUS    W1C     [0] CPL, [1] ERR, [2] ZEROIZE_DONE, [3] SETUP_DONE
 0x020   CPL0          RO      head completion: [0] VALID, [1] OP, [7:4] ERR, [15:8] TAG,
                               [23:16] CTX; a read does not pop
-0x024   CPL1          RO      head completion: [15:0] LEN; a read pops the head entry
+0x024   CPL1          RO      head completion: [15:0] LEN, zero for a failed job; a read
+                              pops the head entry
 0x030   CTX_SEL       RW      [7:0] selected context
 0x034   CTX_GRAN      RW      [1:0] granule floor of the selected context (reset 0)
 0x038   CTX_STATE     RO      [1:0] STATE, [4] KEY_SIZE, [5] LOAD_PENDING
@@ -507,12 +516,23 @@ C_SEAL                57, seal latency constant of section 5.1
 C_VERDICT             55, last open_in beat to the release of the record to
                       the decompressor, pass or fail
 C_STATUS              62, last open_in beat to the error beat of a failed
-                      record, and to the first beat of a passing raw record
-                      with L above zero (test ``open_verdict_timing``)
-C_READY               69 at the default build, release of ``rst_n`` to the
-                      first ready (NUM_CTX cycles of key-slot sweep and the
-                      reset synchronizer)
+                      record and to the first beat of a passing raw record,
+                      L = 0 included (test ``open_verdict_timing``). The
+                      first beat of a passing LZ4 record follows when
+                      decompression has formed it, at least one cycle after
+                      C_STATUS.
+C_READY               69 at the default build. A transfer offered from the
+                      release of ``rst_n`` on is taken at rising edge 69
+                      after it (NUM_CTX cycles of key-slot sweep and the
+                      reset synchronizer).
 ====================  ==========================================================
+
+C_VERDICT and C_STATUS hold when the previous record's last open_out beat was
+taken at most 54 cycles after the record's last open_in beat. Otherwise the
+release waits until the cycle after that beat, and the error beat or the first
+beat of a passing raw record is offered 7 cycles after the release. C_STATUS
+counts to the cycle in which the beat is offered, and the beat is taken in
+that cycle when ``open_out_tready`` is high.
 
 11 Reset
 ========
@@ -525,5 +545,5 @@ sweep is accepted normally. STATUS.READY reads 1 once the sweep has ended,
 and it cannot be read as 0 because the AXI4-Lite readies are low until then.
 
 After a seal packet ends early (FRAMING), ``seal_in_tready`` stays low for as
-many cycles as the job's length still expected beats, before the next packet
-is taken.
+many cycles as the job's length still expected beats, from the cycle after the
+early ``tlast`` beat, before the next packet is taken.

@@ -396,8 +396,13 @@ far are listed in the following table.
    * - Register same-cycle case open
      - A zeroize acts on the ports from the cycle after its CMD write takes
        effect, because the control unit's zeroize output is registered. The
-       datasheet states this. Acting in the same cycle would need a path
-       from the register port to every unit.
+       memory port loads its address register in the cycle before it offers
+       the address, and it sees the registered zeroize only from the cycle
+       after the write takes effect. An address loaded in the cycle the
+       write takes effect is therefore still offered in the next cycle and
+       taken, and no new transaction starts after that cycle. The datasheet
+       states this. Acting in the same cycle would need a path from the
+       register port to every unit.
    * - Repeated testbench pieces
      - The argument parsing of ``dv/mec/tb/tb_main.cpp`` and parts of the
        register and reset drivers of ``dv/mec/tb/tb_env.cpp`` repeat those of

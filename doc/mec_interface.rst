@@ -420,13 +420,14 @@ The following rules follow from these and are relied on by the tests:
 
 FLUSH waits for every request that joined before the command, and for every
 write whose AW was accepted before it (which waits for its W beats), to be
-answered. It then writes back every dirty node, level 0 first and every level
-before the one above it, and leaves the nodes cached and clean. Host bursts
-accepted during FLUSH are held and are served in join order once the block is
-READY again. After FLUSH_DONE the memory image and the root counters are
-consistent: every node in memory passes its check against its parent counter
-in memory or on chip, and every line's MAC passes against the counter in its
-level-0 node.
+answered. A burst taken in the cycle in which the FLUSH command takes effect
+counts as taken before it. FLUSH then writes back every dirty node, level 0
+first and every level before the one above it, and leaves the nodes cached and
+clean. Host bursts accepted during FLUSH are held and are served in join order
+once the block is READY again. After FLUSH_DONE the memory image and the root
+counters are consistent: every node in memory passes its check against its
+parent counter in memory or on chip, and every line's MAC passes against the
+counter in its level-0 node.
 
 The block locks in any of these cases:
 
@@ -458,6 +459,9 @@ Hence:
 - Two writes of one line take effect in join order, each on the line that the
   one before it left, so the bytes of both partial writes survive where they
   do not overlap.
+
+A burst taken during FLUSH is served after every write that the FLUSH waits
+for, and so a read of such a write's line returns the written line.
 
 Requests to different lines are independent, and their responses keep only
 the channel order of section 3.3.
@@ -547,7 +551,8 @@ The memory port keeps these rules at all times:
   port is accepted within 64 cycles.
 - Any response other than OKAY is an error (MEM_READ or MEM_WRITE).
 - OFF, LOCKED and zeroize issue no transaction, except the W beats that an
-  issued AW still owes.
+  issued AW still owes. W beats still owed after a zeroize or a lock are sent
+  with ``wstrb`` zero.
 
 8 Errors
 ========
@@ -588,6 +593,16 @@ Codes 4 and 6 are raised once per failed write-back or memory write, and code
 9 once per key write or INIT. A burst answered DECERR increments
 DECERR_COUNT only. Requests answered SLVERR because of a lock or a zeroize
 raise no error.
+
+The count of an error, IRQ_STATUS.ERROR and, when the error is logged,
+ERR_CODE, ERR_INDEX and ERR_LEVEL change no later than 3 cycles after the
+response handshake of its request (the last R beat or the B), when no other
+error falls due in the same cycles. A register read served from 4 cycles
+after that handshake on then sees them. Errors that fall due in one cycle are
+taken one per cycle, and each waits one cycle more for every error taken
+before it. A KEY error is
+seen by reads served from 2 cycles after the key write's handshake, or after
+the cycle in which the refused INIT takes effect.
 
 8.2 Log and counters
 --------------------
@@ -704,11 +719,12 @@ host           every burst already accepted and every burst accepted during the
                taken.
 register       served as usual, STATE[3] reads 1
 key            writes are accepted, dropped and log KEY
-memory         no new transaction, while an address already offered stays
-               offered until it is taken; the W beats that issued AWs owe are
-               sent;
-               every R beat and B still due is accepted and dropped, and logs
-               no error
+memory         no new transaction after the cycle that follows the write's
+               effect (an address loaded in the cycle the write takes effect
+               is offered in the next). An address already offered stays
+               offered until it is taken. The W beats that issued AWs still
+               owe are sent with ``wstrb`` zero. Every R beat and B still due
+               is accepted and dropped, and logs no error.
 =============  =================================================================
 
 After the zeroize the keys are not loaded, so INIT needs all three keys and a
@@ -762,5 +778,35 @@ read latency, node cached, AES-256, AR to first R beat       at most the memory 
                                                              + 48 cycles
 ===========================================================  ===========================
 
-The rate of random reads over a region 64 times the reach of the cache and the
-INIT rate are reported without a target.
+Each rate is counted as host bytes per cycle over one run of requests, from
+the first address handshake of the run (AR or AW) to its last response (last
+R beat or B), both cycles included. The runs are listed in the following
+table.
+
+============================  ==================================================
+Rate                          Run
+============================  ==================================================
+sequential 64-byte reads      1,024 reads, four passes over 256 lines of a
+                              region of 2^12 lines, AES-256. Every line is
+                              written and read before the run, so the metadata
+                              is cached.
+sequential full-line writes   2,048 writes of lines 0 to 2,047 of a region of
+                              2^13 lines, started after INIT with nothing
+                              cached, so node fetches and write-backs fall in
+                              the run. AES-128 and AES-256 are run apart.
+a read and a write stream     1,024 reads of 128 lines alternating with 1,024
+together                      writes of another 128 lines, AES-256. Every line
+                              is written before the run, so the metadata is
+                              cached.
+random reads                  4,096 reads of random lines of a region of 2^15
+                              lines (64 times the 512 lines that the cache
+                              reaches), every line written before the run,
+                              AES-256
+============================  ==================================================
+
+The read latency is counted from the AR handshake to the first R beat of each
+of 32 single-line reads, each offered alone with its node cached, and the
+worst one is reported. The INIT rate is counted as cycles per node written,
+from the cycle the INIT command takes effect to the first STATE read that
+returns READY, over a region of 2^15 lines (4,680 nodes). The random reads and
+the INIT rate are reported without a target.
