@@ -298,7 +298,7 @@ the error beat and the completion instead of data, and every buffer word
 written for the record is swept to zero before the buffer is used again.
 Words that the record did not write keep the plaintext of earlier records,
 each of which passed its verdict and was released, until a later record
-overwrites them. An early or late ``tlast`` or a ``tkeep`` other than all
+overwrites them or a reset clears them. An early or late ``tlast`` or a ``tkeep`` other than all
 ones is a FRAMING error, and the packet is taken up to ``tlast``.
 
 6.2 Decompression
@@ -525,6 +525,11 @@ C_READY               69 at the default build. A transfer offered from the
                       release of ``rst_n`` on is taken at rising edge 69
                       after it (NUM_CTX cycles of key-slot sweep and the
                       reset synchronizer).
+C_OPEN_READY          259 at the default build and 67 at the minimum build,
+                      min(MAX_REC_BYTES/16, 256) + 3. A beat offered on
+                      open_in from the release of ``rst_n`` on is taken at
+                      rising edge C_OPEN_READY after it, once both open
+                      buffers are cleared.
 ====================  ==========================================================
 
 C_VERDICT and C_STATUS hold when the previous record's last open_out beat was
@@ -541,7 +546,10 @@ There is one clock domain, so a reset resets the whole block. While ``rst_n``
 is low, and after it until the key-slot sweep has ended, every ready and every
 valid output is low. Every context is then EMPTY, every queue is empty and
 every sequence number is zero. A transfer offered in the first cycle after the
-sweep is accepted normally. STATUS.READY reads 1 once the sweep has ended,
+sweep is accepted normally. ``open_in_tready`` stays low for longer, until
+both open buffers have been cleared, C_OPEN_READY cycles after the release.
+Every buffer word then reads zero, so no plaintext of a record that was open
+at the reset survives it. Jobs can be taken during the clear. STATUS.READY reads 1 once the sweep has ended,
 and it cannot be read as 0 because the AXI4-Lite readies are low until then.
 
 After a seal packet ends early (FRAMING), ``seal_in_tready`` stays low for as

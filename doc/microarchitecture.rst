@@ -65,6 +65,7 @@ ade_ghash   ade_ghash_mul       pipelined GF(2^128) multiplier
 ade_obuf    ade_obuf_in         open input, header check, block issue queue
 \           ade_obuf_wr         plaintext realignment and buffer writes
 \           ade_obuf_gate       tag compare, verdict, release, zero sweep
+\           ade_obuf_ram        buffer RAM with post-reset clear
 ade_lz4d    ade_lz4d_parse      payload fetch and LZ4 sequence parser
 \           ade_lz4d_segq       segment queue, two pushes and three pops
 \           ade_lz4d_fetch      output history and far-match read-ahead
@@ -318,7 +319,9 @@ not used, because its signal pins sit closer to its M4 power rails than the
 M4 end-of-line spacing, and the router left violations around every one of
 them. The job queues, completion
 queue, context table, segment and fetch queues and every other FIFO are
-flops. The open buffer is the only one-port memory. Its writer, its zero
+flops. The open buffer is the only one-port memory. It has its own
+wrapper, ade_obuf_ram, with the tiling of ade_ram_1rw, because its
+post-reset clear writes every tile at once. Its writer, its zero
 sweep and the decompressor's reads never own one buffer at the same time, so
 the port has no arbiter.
 
@@ -400,6 +403,14 @@ key and AXI4-Lite ports are not ready. For NUM_CTX = 64 the ports open 69
 cycles after ``rst_n`` rises, as the test ``reset_ports`` measures. A zeroize write can not arrive during the
 sweep, because the register file is not ready either.
 
+ade_obuf clears both open buffers from the same reset. Each ade_obuf_ram
+writes zero into one address of every tile per cycle, so the clear takes one
+tile depth (256 cycles at the default build, 64 at the minimum), and
+``open_in_tready`` rises 259 and 67 cycles after ``rst_n``. The job, key and
+AXI4-Lite ports do not wait for it, and no record can reach a buffer before
+its first open_in beat. The write data register of ade_obuf_wr is reset and
+loads zero in every cycle without a write, so it holds no plaintext either.
+
 10 Checkers
 ===========
 
@@ -448,7 +459,9 @@ ade_ghash_chk       arrival slots, tags exactly TAG_LAT after the last block,
 ade_obuf_chk        stable handshakes, input ready only with a job, buffer
                     ownership, open-slot requests, fixed AES and tag latency,
                     no keystream block after a zeroize, fixed verdict latency,
-                    pass only with a valid tag, sweep before reuse
+                    pass only with a valid tag, sweep before reuse, no buffer
+                    use, release or open input before the post-reset clear
+                    ends, unwritten words read zero
 ade_lz4d_chk        open_out beat rules, output within L and exactly L on
                     success, progress bound, one record at a time, completion
                     on the last beat with its fields, one free per record,

@@ -71,6 +71,7 @@ module ade_obuf
   logic                             in_gate_rx_high;
   logic [         63:0]             in_gate_rx_data;
   logic                             in_wr_issue_buf;
+  logic                             ram_in_clear_done;
 
   logic                             wr_ram_en;
   logic                             wr_ram_buf;
@@ -119,6 +120,7 @@ module ade_obuf
       .obuf_aes_req_valid   (obuf_aes_req_valid),
       .obuf_aes_req         (obuf_aes_req),
       .in_wr_issue_buf      (in_wr_issue_buf),
+      .ram_in_clear_done    (ram_in_clear_done),
       .gate_in_take_ok      (gate_in_take_ok),
       .gate_in_buf          (gate_in_buf),
       .in_gate_take         (in_gate_take),
@@ -246,6 +248,7 @@ module ade_obuf
   logic [1:0][WORD_W-1:0] ram_addr;
   logic [1:0][ BLK_W-1:0] ram_wr_data;
   logic [1:0][ BLK_W-1:0] ram_rd_data;
+  logic [1:0]             ram_clear_done;
 
   for (genvar b = 0; b < 2; b++) begin : g_buf
 
@@ -266,19 +269,24 @@ module ade_obuf
       end
     end
 
-    ade_ram_1rw #(
+    ade_obuf_ram #(
         .WIDTH(BLK_W),
         .DEPTH(REC_WORDS16)
     ) u_ram (
-        .clk    (clk),
-        .en     (ram_en[b]),
-        .wr_en  (ram_wr_en[b]),
-        .addr   (ram_addr[b]),
-        .wr_data(ram_wr_data[b]),
-        .rd_data(ram_rd_data[b])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .en        (ram_en[b]),
+        .wr_en     (ram_wr_en[b]),
+        .addr      (ram_addr[b]),
+        .wr_data   (ram_wr_data[b]),
+        .rd_data   (ram_rd_data[b]),
+        .clear_done(ram_clear_done[b])
     );
 
   end
+
+  // Both buffers clear in step, and open_in waits for them
+  assign ram_in_clear_done = &ram_clear_done;
 
   assign obuf_lz4d_rd_data = ram_rd_data[rd_buf_s2];
 

@@ -5,49 +5,52 @@
 module ade_obuf_chk
   import ade_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             ctl_all_seal_slot,
-    input logic                             ctl_all_zeroize_valid,
-    input logic      [CTX_W-1:0]            ctl_all_zeroize_ctx,
-    input logic                             open_in_tvalid,
-    input logic                             open_in_tready,
-    input logic      [     63:0]            open_in_tdata,
-    input logic      [      7:0]            open_in_tkeep,
-    input logic                             open_in_tlast,
-    input logic                             ctl_obuf_job_valid,
-    input logic                             obuf_ctl_job_ready,
-    input open_job_t                        ctl_obuf_job,
-    input logic                             obuf_aes_req_valid,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  ctl_all_seal_slot,
+    input logic                                  ctl_all_zeroize_valid,
+    input logic      [CTX_W-1:0]                 ctl_all_zeroize_ctx,
+    input logic                                  open_in_tvalid,
+    input logic                                  open_in_tready,
+    input logic      [     63:0]                 open_in_tdata,
+    input logic      [      7:0]                 open_in_tkeep,
+    input logic                                  open_in_tlast,
+    input logic                                  ctl_obuf_job_valid,
+    input logic                                  obuf_ctl_job_ready,
+    input open_job_t                             ctl_obuf_job,
+    input logic                                  obuf_aes_req_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the sideband of the blocks is checked
-    input aes_req_t                         obuf_aes_req,
-    input logic                             aes_open_rsp_valid,
-    input aes_rsp_t                         aes_open_rsp,
+    input aes_req_t                              obuf_aes_req,
+    input logic                                  aes_open_rsp_valid,
+    input aes_rsp_t                              aes_open_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             ghash_obuf_tag_valid,
-    input logic                             obuf_lz4d_rel_valid,
-    input logic                             lz4d_obuf_rel_ready,
-    input open_rel_t                        obuf_lz4d_rel,
-    input logic                             lz4d_obuf_rd_valid,
-    input logic                             lz4d_obuf_rd_buf,
-    input logic                             lz4d_obuf_free_valid,
-    input logic                             lz4d_obuf_free_buf,
-    input logic                             in_gate_take,
-    input err_e                             in_gate_take_err,
-    input logic                             gate_in_buf,
-    input logic                             in_gate_end,
-    input logic                             in_gate_end_opened,
-    input logic      [      1:0]            gate_verdict,
-    input err_e                             gate_verdict_err,
-    input logic      [      1:0]            gate_buf_busy,
-    input logic      [      1:0]            gate_buf_released,
-    input logic      [      1:0][BLK_W-1:0] gate_rx_tag,
-    input logic      [      1:0][BLK_W-1:0] gate_ghash_tag,
-    input logic      [      1:0]            gate_ghash_ok,
-    input logic      [      1:0]            ram_plain_wr,
-    input logic      [      1:0]            ram_rd_en,
-    input logic      [      1:0]            gate_ram_sweep_en
+    input logic                                  ghash_obuf_tag_valid,
+    input logic                                  obuf_lz4d_rel_valid,
+    input logic                                  lz4d_obuf_rel_ready,
+    input open_rel_t                             obuf_lz4d_rel,
+    input logic                                  lz4d_obuf_rd_valid,
+    input logic                                  lz4d_obuf_rd_buf,
+    input logic                                  lz4d_obuf_free_valid,
+    input logic                                  lz4d_obuf_free_buf,
+    input logic                                  in_gate_take,
+    input err_e                                  in_gate_take_err,
+    input logic                                  gate_in_buf,
+    input logic                                  in_gate_end,
+    input logic                                  in_gate_end_opened,
+    input logic      [      1:0]                 gate_verdict,
+    input err_e                                  gate_verdict_err,
+    input logic      [      1:0]                 gate_buf_busy,
+    input logic      [      1:0]                 gate_buf_released,
+    input logic      [      1:0][     BLK_W-1:0] gate_rx_tag,
+    input logic      [      1:0][     BLK_W-1:0] gate_ghash_tag,
+    input logic      [      1:0]                 gate_ghash_ok,
+    input logic      [      1:0]                 ram_plain_wr,
+    input logic      [      1:0]                 ram_rd_en,
+    input logic      [      1:0]                 gate_ram_sweep_en,
+    input logic      [      1:0][REC_ADDR_W-5:0] ram_addr,
+    input logic      [      1:0][     BLK_W-1:0] ram_rd_data,
+    input logic                                  ram_in_clear_done
 );
 
   // ==========================================================================
@@ -289,6 +292,41 @@ module ade_obuf_chk
     @(posedge clk) disable iff (!rst_n)
     lz4d_obuf_rd_valid |-> gate_buf_released[lz4d_obuf_rd_buf]
   );
+
+  // ==========================================================================
+  // Clear after reset
+  // ==========================================================================
+
+  a_clear_first :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !ram_in_clear_done |-> !(|ram_plain_wr) && !(|gate_ram_sweep_en) && !(|ram_rd_en)
+      && !obuf_lz4d_rel_valid && !open_in_tready
+  );
+
+  a_clear_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_in_clear_done |=> ram_in_clear_done);
+
+  // A word that no record has written since reset reads zero
+  logic [1:0][REC_WORDS16-1:0] written_q;
+  logic [1:0]                  unwritten_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q        <= '0;
+      unwritten_read_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (ram_plain_wr[b]) written_q[b][ram_addr[b]] <= 1'b1;
+        unwritten_read_q[b] <= ram_rd_en[b] && !written_q[b][ram_addr[b]];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_clear
+    a_unwritten_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) unwritten_read_q[b] |-> (ram_rd_data[b] == '0));
+  end
 
 endmodule
 

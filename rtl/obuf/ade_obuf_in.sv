@@ -30,6 +30,9 @@ module ade_obuf_in
     output aes_req_t obuf_aes_req,
     output logic     in_wr_issue_buf,
 
+    // Buffer clear after reset
+    input logic ram_in_clear_done,
+
     // Record events to the gate
     input  logic                 gate_in_take_ok,
     input  logic                 gate_in_buf,
@@ -330,10 +333,11 @@ module ade_obuf_in
     if ((ctl_obuf_job.err == ERR_OK) && kill_job) take_err = ERR_ZEROIZED;
   end
 
+  // No beat is taken until both buffers have been cleared after reset
   always_comb begin
     case (state_q)
-      IN_DATA:  open_in_tready = !beat_push || queue_room;
-      IN_DRAIN: open_in_tready = 1'b1;
+      IN_DATA:  open_in_tready = ram_in_clear_done && (!beat_push || queue_room);
+      IN_DRAIN: open_in_tready = ram_in_clear_done;
       default:  open_in_tready = 1'b0;
     endcase
   end

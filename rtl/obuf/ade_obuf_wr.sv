@@ -123,23 +123,22 @@ module ade_obuf_wr
 
   assign wr_data_d = rsp_body ? {aes_open_rsp.dout[23:0], hold_q} : {24'd0, hold_q};
 
+  // The data register holds a word only in its write cycle, so no plaintext
+  // stays in it after a record or across a reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_en_q   <= 1'b0;
       wr_buf_q  <= 1'b0;
       wr_addr_q <= '0;
+      wr_data_q <= '0;
     end else begin
-      wr_en_q <= word_stored;
+      wr_en_q   <= word_stored;
+      wr_data_q <= word_stored ? wr_data_d : '0;
       if (word_stored) begin
         wr_buf_q  <= rsp_buf;
         wr_addr_q <= (REC_ADDR_W - 4)'(word_index);
       end
     end
-  end
-
-  // Plaintext data is not reset
-  always_ff @(posedge clk) begin
-    if (word_stored) wr_data_q <= wr_data_d;
   end
 
   assign wr_ram_en            = wr_en_q;
