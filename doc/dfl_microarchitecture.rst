@@ -126,7 +126,8 @@ type ``token_t`` to the copy engine with valid/ready: START with the output
 limit, then LIT (1 to 8 bytes) and MATCH (length, distance) tokens in stream
 order, then END with the decoder's status. The copy engine checks distances
 and the output limit, and raises ``copy_dec_stop`` from the cycle after it
-finds an error until it takes the job's END token. The decoder then stops
+finds an error until the job's END token enters its token queue. The decoder
+then stops
 decoding, sends END (its status is not used) and drains the input packet.
 The decoder pulses ``dec_ctl_done`` with the input byte count once the packet
 has been taken up to ``tlast``. The copy engine pulses ``copy_ctl_done`` with
@@ -1118,9 +1119,10 @@ decoder never reports DISTANCE or OVERRUN.
 ``copy_dec_stop`` is registered, and ends decoding in any header, stored or
 loop state one cycle after it rises. The decoder then sends END with the
 status reached so far, which the copy engine does not use. A stop is not
-sampled while an END token of an earlier job is still queued, in the cycle in
-which the copy engine takes one, or in the cycle after, because the stop of
-the earlier job may still be high then. ``dec_ctl_done`` is pulsed once END
+sampled while an END token is in the token register or queue. The copy engine
+holds the stop low once the failing job's END has been taken from the
+decoder, so a sampled stop always belongs to the job being decoded.
+``dec_ctl_done`` is pulsed once END
 is in the token register or queue, the packet has been taken up to
 ``tlast`` and any table fill cut short by a stop has ended. The next job is
 taken in the cycle after.
@@ -1371,7 +1373,9 @@ A distance of zero never comes from the decoder, and is refused so the ring
 is never read at the position being written. When a match breaks both
 rules, DISTANCE is reported, because the distance is decoded first. The
 first error is kept, ``copy_dec_stop`` is raised from the next cycle, and
-every further literal and match token of the job is taken and dropped. END
+every further literal and match token of the job is taken and dropped.
+``copy_dec_stop`` is held low while an END token waits in the token queue,
+because the decoder may then be decoding the next job. END
 clears the stop in the cycle after it is taken and carries the job's status
 to the beat stage: the engine's own error if there is one, else the END
 token's status.

@@ -312,7 +312,9 @@ module ade_dfl_copy_fv
   always_comb begin
     if (rst_n) begin
       logic open;
+      logic [1:0] ends;
       open = check_open;
+      ends = '0;
       for (int k = 0; k < 2; k++) begin
         token_t entry;
         entry = token_t'(u_copy.u_token_queue.g_flops.mem_q[1'(u_copy.u_token_queue.rd_ptr_q + 1'(k))]);
@@ -320,11 +322,28 @@ module ade_dfl_copy_fv
           assert ((entry.kind == TOK_START) == !open);
           assert (token_ok(entry));
           if (entry.kind == TOK_START) open = 1'b1;
-          if (entry.kind == TOK_END) open = 1'b0;
+          if (entry.kind == TOK_END) begin
+            open = 1'b0;
+            ends = ends + 2'd1;
+          end
         end
       end
       assert (open == in_open_q);
+      assert (u_copy.ends_held_q == ends);
       if (u_copy.tok_valid) assert (u_copy.is_start == !check_open);
+      if (u_copy.stop_q) assert (check_open);
+    end
+  end
+
+  // ==========================================================================
+  // Stop
+  // ==========================================================================
+
+  // The stop reaches the decoder only while the decoder still sends the job
+  // whose token failed
+  always_comb begin
+    if (rst_n) begin
+      if (copy_dec_stop) assert (u_copy.stop_q && in_open_q && (u_copy.ends_held_q == '0));
     end
   end
 
@@ -480,6 +499,7 @@ module ade_dfl_copy_fv
       cover (bank_read);
       cover (ring_read && (x_dist < DIST_W'(8)));
       cover (bank_read && (plan_words_written > LEN_W'(BANK_WORDS)));
+      cover (u_copy.stop_q && !copy_dec_stop);
     end
   end
 

@@ -16,12 +16,15 @@
 # Each must start at or after the job's first byte, find every byte it uses
 # already written and not yet overwritten, and address exactly those bytes.
 #
+# The stop to the decoder must be high only while the failing job's END has
+# not been taken from the decoder, so that it never ends a later job.
+#
 # The prove task is k-induction of depth 1 and holds for every depth. The
 # helper assertions tie the bookkeeping to the token queue, the chunk, lane
 # and beat stages and the output queue. The cover task reaches a ring read
 # at a distance below 8 (step 6), a bank read and a packet that ends exactly
-# at job_out_max (step 9), and a bank read after the history has wrapped
-# (step 15).
+# at job_out_max (step 9), a bank read after the history has wrapped
+# (step 15), and a stop held off behind a queued END (step 4).
 
 [tasks]
 prove

@@ -35,6 +35,8 @@ module ade_dfl_copy
 
   localparam int POS_W = INF_WINDOW_LOG;
   localparam int TOKEN_W = $bits(token_t);
+  localparam int TOKEN_DEPTH = 2;
+  localparam int TOKEN_CNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam int LANES = 8;
   localparam int LEN_LIMIT_W = MLEN_W;
 
@@ -66,7 +68,7 @@ module ade_dfl_copy
   /* verilator lint_off PINCONNECTEMPTY */
   ade_fifo #(
       .WIDTH(TOKEN_W),
-      .DEPTH(2)
+      .DEPTH(TOKEN_DEPTH)
   ) u_token_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -164,7 +166,29 @@ module ade_dfl_copy
     end
   end
 
-  assign copy_dec_stop = stop_q;
+  // ==========================================================================
+  // Stop to the decoder
+  // ==========================================================================
+
+  // Hold the stop off while an END waits in the token queue. The failing
+  // job's END has then left the decoder, which may already be decoding the
+  // next job, and every token before that END is dropped here anyway.
+  logic [TOKEN_CNT_W-1:0] ends_held_q;
+  logic                   end_taken;
+  logic                   end_checked;
+
+  assign end_taken   = dec_copy_valid && dec_copy_ready && (dec_copy_token.kind == TOK_END);
+  assign end_checked = tok_pop && is_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_held_q <= '0;
+    end else if (end_taken != end_checked) begin
+      ends_held_q <= end_taken ? ends_held_q + TOKEN_CNT_W'(1) : ends_held_q - TOKEN_CNT_W'(1);
+    end
+  end
+
+  assign copy_dec_stop = stop_q && (ends_held_q == '0);
 
   // ==========================================================================
   // Current token

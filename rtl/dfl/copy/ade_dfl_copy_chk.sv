@@ -36,6 +36,7 @@ module ade_dfl_copy_chk
     input logic              is_end,
     input logic              is_start,
     input logic              error_now,
+    input logic              stop_q,
     input logic [ LEN_W-1:0] remaining_q,
     input logic [MLEN_W-1:0] take_bytes,
     input logic              cur_valid_q,
@@ -105,6 +106,24 @@ module ade_dfl_copy_chk
       in_job_q <= 1'b1;
     end else if (tok_pop && is_end) begin
       in_job_q <= 1'b0;
+    end
+  end
+
+  // ENDs taken from the decoder and ENDs passed by the check stage, which
+  // differ while an END waits in the token queue
+  logic [JOB_W-1:0] ends_taken_q;
+  logic [JOB_W-1:0] ends_checked_q;
+  logic             end_take;
+
+  assign end_take = dec_copy_valid && dec_copy_ready && (dec_copy_token.kind == TOK_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_taken_q   <= '0;
+      ends_checked_q <= '0;
+    end else begin
+      if (end_take) ends_taken_q <= ends_taken_q + JOB_W'(1);
+      if (tok_pop && is_end) ends_checked_q <= ends_checked_q + JOB_W'(1);
     end
   end
 
@@ -261,14 +280,20 @@ module ade_dfl_copy_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(copy_dec_stop) |-> $past(error_now));
 
   a_stop_until_end :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      copy_dec_stop
-  ) |-> $past(
-      tok_pop && is_end
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(stop_q) |-> $past(tok_pop && is_end));
 
   a_stop_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) error_now |=> copy_dec_stop);
+  assert property (@(posedge clk) disable iff (!rst_n) error_now |=> stop_q);
+
+  // The stop reaches the decoder only while the decoder still sends the job
+  // whose token failed, and it does reach it then
+  a_stop_own_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_dec_stop |-> (ends_taken_q == ends_checked_q));
+
+  a_stop_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_q && (ends_taken_q == ends_checked_q) |-> copy_dec_stop);
 
   a_cur_has_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,12 @@ module ade_dfl_dec_chk
     input logic               dec_copy_ready,
     input token_t             dec_copy_token,
     input logic               dec_ctl_done,
+    input logic               copy_dec_stop,
+
+    // Stop
+    input logic   ctl_tok_valid,
+    input token_e ctl_tok_kind,
+    input logic   stop,
 
     // Internal state
     input logic              tok_push,
@@ -107,6 +113,37 @@ module ade_dfl_dec_chk
     ctl_dec_job_ready |-> !loop_busy && !ll_fill_busy && !d_fill_busy);
 
   // ==========================================================================
+  // Stop
+  // ==========================================================================
+
+  // ENDs sent by the decode control and not yet taken by the copy engine
+  localparam int ENDS_W = 4;
+
+  logic [ENDS_W-1:0] ends_open_q;
+  logic              end_sent;
+  logic              end_taken;
+
+  assign end_sent  = ctl_tok_valid && (ctl_tok_kind == TOK_END);
+  assign end_taken = tok_take && (dec_copy_token.kind == TOK_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_open_q <= '0;
+    end else if (end_sent != end_taken) begin
+      ends_open_q <= end_sent ? ends_open_q + ENDS_W'(1) : ends_open_q - ENDS_W'(1);
+    end
+  end
+
+  // The copy engine raises the stop only before the failing job's END is
+  // taken, so a stop taken while no earlier END waits here is that job's
+  a_stop_own_job :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> $past(ends_open_q == '0));
+
+  a_stop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_dec_stop && (ends_open_q == '0) |=> stop);
+
+  // ==========================================================================
   // Cycle bound
   // ==========================================================================
 
@@ -154,4 +191,7 @@ module ade_dfl_dec_chk
 
 endmodule
 
-bind ade_dfl_dec ade_dfl_dec_chk u_chk (.*);
+bind ade_dfl_dec ade_dfl_dec_chk u_chk (
+    .*,
+    .ctl_tok_kind(ctl_tok.kind)
+);

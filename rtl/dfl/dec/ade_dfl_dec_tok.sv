@@ -119,14 +119,12 @@ module ade_dfl_dec_tok
   // Stop
   // ==========================================================================
 
-  // The stop is registered before it steers anything. It belongs to an
-  // earlier job while that job's END token is still queued, and it may stay
-  // high in the cycle after the copy engine takes it, so it is sampled only
-  // when neither holds.
+  // Take the stop only while no END sits in the token register or queue.
+  // The copy engine holds the stop off once a job's END has left this queue,
+  // so a stop that passes both belongs to the job being decoded.
   logic [TOK_CNT_W-1:0] ends_queued_q;
   logic                 end_push;
   logic                 end_pop;
-  logic                 end_popped_q;
   logic                 stop_q;
 
   assign end_push = tok_valid_q && (tok_q.kind == TOK_END);
@@ -135,11 +133,9 @@ module ade_dfl_dec_tok
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ends_queued_q <= '0;
-      end_popped_q  <= 1'b0;
       stop_q        <= 1'b0;
     end else begin
-      end_popped_q <= end_pop;
-      stop_q       <= copy_dec_stop && (ends_queued_q == '0) && !end_pop && !end_popped_q;
+      stop_q <= copy_dec_stop && (ends_queued_q == '0) && !end_push;
       if (end_push != end_pop) begin
         ends_queued_q <= end_push ? ends_queued_q + TOK_CNT_W'(1) : ends_queued_q - TOK_CNT_W'(1);
       end
