@@ -517,7 +517,8 @@ C_VERDICT             55, last open_in beat to the release of the record to
                       the decompressor, pass or fail
 C_STATUS              62, last open_in beat to the error beat of a failed
                       record and to the first beat of a passing raw record,
-                      L = 0 included (test ``open_verdict_timing``). The
+                      L = 0 included (tests ``open_verdict_timing`` and
+                      ``open_status_short``). The
                       first beat of a passing LZ4 record follows when
                       decompression has formed it, at least one cycle after
                       C_STATUS.

@@ -89,6 +89,15 @@ reading the design, and are not fixed. Each has its reason.
        in the sequence banks are not written. The bound across records is
        checked in simulation by an assertion in ade_pack_chk and by
        ``dr01_packer_bound``.
+   * - Status latency proof bounded
+     - The proof that the first beat of a failed or raw record leaves
+       exactly STATUS_LAT after its release (formal/lz4d, task status) is
+       bounded at 18 steps, because depth 24 did not finish within the
+       900 s limit. At 18 steps a second record behind the first is reached
+       only in its fastest case, and the proof assumes a stored payload of
+       at least 61 bytes, the least that the open buffer releases. The
+       checker asserts the same timing in every simulation, and
+       ``open_status_short`` measures it from the ports.
    * - Layout at reduced size only
      - Every unit passes layout alone at the min build in one call of
        ``make pnr``, and the open buffer and the compressor also pass at the

@@ -194,6 +194,9 @@ VERDICT_LAT    55     last open_in beat to ``obuf_lz4d_rel_valid``, defined
                       two cycles earlier)
 RAW_RD_LAT     2      raw read request to data
 OBUF_RD_LAT    2      open buffer read request to data
+STATUS_LAT     7      release of a record to the decompressor to the first
+                      open_out beat of a failed or raw record, defined as
+                      OBUF_RD_LAT + 5
 OUT_OFFSET     5      end of compression to the J0 request (packer)
 REQ_LAT        4      packer decision to AES request
 =============  =====  ========================================================
@@ -465,7 +468,8 @@ ade_obuf_chk        stable handshakes, input ready only with a job, buffer
 ade_lz4d_chk        open_out beat rules, output within L and exactly L on
                     success, progress bound, one record at a time, completion
                     on the last beat with its fields, one free per record,
-                    payload reads inside the stored payload
+                    payload reads inside the stored payload, first beat of a
+                    failed or raw record exactly STATUS_LAT after its release
 ==================  ===========================================================
 
 11 Borrowed Ideas

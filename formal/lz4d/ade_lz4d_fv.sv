@@ -121,6 +121,59 @@ module ade_lz4d_fv
   end
 
   // ==========================================================================
+  // Status latency
+  // ==========================================================================
+
+`ifdef ADE_FV_STATUS
+  // A failed or raw record sends its first beat STATUS_LAT cycles after its
+  // release, unless a zeroize ends it
+  localparam int AGE_W = $clog2(ade_lz4d_pkg::STATUS_LAT + 2);
+
+  // The smallest bucket is 64 bytes, so every release names a stored payload
+  always_comb begin
+    if (rst_n && obuf_lz4d_rel_valid) assume (obuf_lz4d_rel.payload_len >= BKT_LEN_W'(61));
+  end
+
+  logic             status_wait_q;
+  logic             status_killed_q;
+  logic [AGE_W-1:0] status_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_wait_q   <= 1'b0;
+      status_killed_q <= 1'b0;
+      status_age_q    <= '0;
+    end else if (rel_fire) begin
+      status_wait_q   <= (u_lz4d.rel_err != ERR_OK) || (obuf_lz4d_rel.flag == FLAG_RAW);
+      status_killed_q <= 1'b0;
+      status_age_q    <= AGE_W'(1);
+    end else if (status_wait_q) begin
+      if (open_out_tvalid) status_wait_q <= 1'b0;
+      if (u_lz4d.rec_kill) status_killed_q <= 1'b1;
+      if (status_age_q <= AGE_W'(ade_lz4d_pkg::STATUS_LAT)) begin
+        status_age_q <= status_age_q + AGE_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && status_wait_q && !status_killed_q) begin
+      assert (status_age_q <= AGE_W'(ade_lz4d_pkg::STATUS_LAT));
+      if (open_out_tvalid) assert (status_age_q == AGE_W'(ade_lz4d_pkg::STATUS_LAT));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (status_wait_q && open_out_tvalid && !open_out_tuser && open_out_tlast &&
+             (open_out_tkeep == 8'h01));
+      cover (status_wait_q && open_out_tvalid && !open_out_tuser && open_out_tlast &&
+             (open_out_tkeep == 8'h00));
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 

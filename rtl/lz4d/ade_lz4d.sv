@@ -111,9 +111,10 @@ module ade_lz4d
   logic free_now;
   logic rec_end;
 
-  // A released error waits ERR_HOLD cycles before its error beat, so that it
-  // leaves when the first beat of a passing raw record would.
-  localparam int ERR_HOLD = 4;
+  // A released error stops the copy engine ERR_HOLD cycles after it is taken,
+  // so that its error beat leaves STATUS_LAT cycles after the release, as the
+  // first beat of a passing raw record does.
+  localparam int ERR_HOLD = STATUS_LAT - 3;
   localparam int HOLD_W = $clog2(ERR_HOLD + 1);
 
   logic [HOLD_W-1:0] hold_q;

@@ -29,6 +29,8 @@ module ade_lz4d_chk
     input logic                       open_out_tuser,
 
     // Internal state
+    input err_e                  rel_err,
+    input logic                  rec_kill,
     input logic                  busy_q,
     input logic [     CTX_W-1:0] rec_ctx_q,
     input logic [ JOB_TAG_W-1:0] rec_tag_q,
@@ -49,6 +51,8 @@ module ade_lz4d_chk
   // Cycles an output beat may take with open_out ready. The longest gap is a
   // saturating chain of 255 bytes at one byte per cycle, plus the first fetch.
   localparam int WATCHDOG_CYCLES = MAX_REC_BYTES / 255 + 64;
+
+  localparam int AGE_W = $clog2(STATUS_LAT + 2);
 
   // ==========================================================================
   // Bookkeeping
@@ -128,6 +132,41 @@ module ade_lz4d_chk
 
   a_out_progress :
   assert property (@(posedge clk) disable iff (!rst_n) stall_q < 16'(WATCHDOG_CYCLES));
+
+  // ==========================================================================
+  // Status latency
+  // ==========================================================================
+
+  // A failed or raw record sends its first beat exactly STATUS_LAT cycles
+  // after its release. The output queue is empty at every release, so this
+  // holds whatever open_out_tready does. A zeroize can end a raw record early.
+  logic             status_wait_q;
+  logic             status_killed_q;
+  logic [AGE_W-1:0] status_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_wait_q   <= 1'b0;
+      status_killed_q <= 1'b0;
+      status_age_q    <= '0;
+    end else if (rel_take) begin
+      status_wait_q   <= (rel_err != ERR_OK) || (obuf_lz4d_rel.flag == FLAG_RAW);
+      status_killed_q <= 1'b0;
+      status_age_q    <= AGE_W'(1);
+    end else if (status_wait_q) begin
+      if (open_out_tvalid) status_wait_q <= 1'b0;
+      if (rec_kill) status_killed_q <= 1'b1;
+      if (status_age_q <= AGE_W'(STATUS_LAT)) status_age_q <= status_age_q + AGE_W'(1);
+    end
+  end
+
+  a_status_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status_wait_q && open_out_tvalid && !status_killed_q |-> (status_age_q == AGE_W'(STATUS_LAT)));
+
+  a_status_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status_wait_q && !status_killed_q |-> (status_age_q <= AGE_W'(STATUS_LAT)));
 
   // ==========================================================================
   // Release, completion and buffer return

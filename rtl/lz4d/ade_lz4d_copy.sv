@@ -88,11 +88,16 @@ module ade_lz4d_copy
   logic [          3:0] far_used;
   logic [          1:0] pops;
   logic [REC_LEN_W-1:0] done_next;
+  logic                 end_seen;
+  logic [          1:0] end_pops;
+  err_e                 end_err;
 
   logic                 stop_valid;
   logic                 end_valid;
   logic                 data_valid;
   logic                 beat_complete;
+  logic                 join_end;
+  logic                 final_valid;
   logic                 plan_valid;
 
   assign head[0]       = segq_copy_head0;
@@ -117,8 +122,18 @@ module ade_lz4d_copy
     far_used  = '0;
     pops      = '0;
     done_next = done_q;
+    end_seen  = 1'b0;
+    end_pops  = 2'd1;
+    end_err   = head[0].err;
 
     for (int j = 0; j < SEGS; j++) begin
+      // End segment reached with every segment before it used up
+      if (open && head_valid[j] && (head[j].kind == SEG_END)) begin
+        end_seen = 1'b1;
+        end_pops = 2'(j + 1);
+        end_err  = head[j].err;
+      end
+
       take[j]       = '0;
       start[j]      = cursor;
       far_before[j] = far_used;
@@ -154,7 +169,12 @@ module ade_lz4d_copy
   assign beat_complete = data_valid && (cursor == 4'(LANES)) &&
                          (base_q + POS_W'(LANES) < POS_W'(ctl_copy_len));
 
-  assign copy_segq_pop = !run ? 2'd0 : end_valid ? 2'd1 : pops;
+  // An end segment right behind the last data closes the beat in this cycle.
+  // A full beat short of L is still sent before an error beat.
+  assign join_end = data_valid && end_seen && !beat_complete;
+  assign final_valid = stop_valid || end_valid || join_end;
+
+  assign copy_segq_pop = !run ? 2'd0 : (end_valid || join_end) ? end_pops : pops;
   assign copy_fetch_pop = run ? far_used : 4'd0;
 
   // ==========================================================================
@@ -228,7 +248,7 @@ module ade_lz4d_copy
       done_q  <= '0;
       ended_q <= 1'b0;
     end else if (run) begin
-      if (stop_valid || end_valid) begin
+      if (final_valid) begin
         ended_q <= 1'b1;
       end else if (data_valid) begin
         fill_q <= beat_complete ? 4'd0 : cursor;
@@ -270,9 +290,9 @@ module ade_lz4d_copy
     end else if (run) begin
       s2_valid_q    <= plan_valid;
       s2_complete_q <= beat_complete;
-      s2_final_q    <= stop_valid || end_valid;
-      s2_err_q      <= stop_valid ? ctl_copy_stop_err : head[0].err;
-      s2_fill_q     <= fill_q;
+      s2_final_q    <= final_valid;
+      s2_err_q      <= stop_valid ? ctl_copy_stop_err : end_err;
+      s2_fill_q     <= cursor;
       s2_word_q     <= base_q[3+:WORD8_W];
       for (int i = 0; i < LANES; i++) begin
         s2_src_q[i] <= plan_src[i];

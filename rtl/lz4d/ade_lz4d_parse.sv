@@ -380,10 +380,14 @@ module ade_lz4d_parse
 
         // Long literal run and raw payload, sixteen bytes per cycle
         PARSE_LIT_COPY, PARSE_RAW: begin
+          // An empty raw record ends when its first payload word arrives,
+          // the cycle in which a longer one sends its first bytes
           if ((state_q == PARSE_RAW) && (rem_q == '0)) begin
-            parse_segq_push0_valid = 1'b1;
-            parse_segq_push0       = seg_end(ERR_OK);
-            state_d                = PARSE_DONE;
+            if (bytes_ready(pos_q, recv_bytes, all_loaded, 5'd1)) begin
+              parse_segq_push0_valid = 1'b1;
+              parse_segq_push0       = seg_end(ERR_OK);
+              state_d                = PARSE_DONE;
+            end
           end else if (bytes_ready(pos_q, recv_bytes, all_loaded, chunk)) begin
             parse_segq_push0_valid = 1'b1;
             parse_segq_push0       = seg_lit(REC_LEN_W'(chunk), win[0+:8*LIT_BYTES]);

@@ -17,6 +17,11 @@ package ade_lz4d_pkg;
   // Matches with a larger offset read their source ahead from the history
   localparam int NEAR_MAX = 16;
 
+  // Release to the first open_out beat of a failed record and of a passing
+  // raw record. The raw path is the first read, its return, the parser push,
+  // the plan stage and the assembly stage.
+  localparam int STATUS_LAT = OBUF_RD_LAT + 5;
+
   typedef enum logic [1:0] {
     SEG_LIT   = 2'd0,
     SEG_MATCH = 2'd1,

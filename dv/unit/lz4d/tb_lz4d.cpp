@@ -32,6 +32,7 @@ static const int kBucketMax  = ((kMaxRec + 3 + 4095) / 4096) * 4096;
 static const int kTimeout    = 200000;
 static const int kTargetBpc  = 6;
 static const int kQueuedBeats = 8;
+static const int kStatusLat  = kRdLat + 5;
 
 enum Err {
   ERR_OK       = 0,
@@ -323,7 +324,7 @@ public:
     long killed_at_bytes = -1;
     bool taken = false, freed = false, done = false, got_user = false;
     int cpl_err = -1, cpl_len = -1;
-    long start_cycle = 0, end_cycle = 0;
+    long start_cycle = 0, end_cycle = 0, first_cycle = -1;
     for (int guard = 0; !(done && freed); guard++) {
       if (guard > kTimeout) {
         fail(rec, "timeout");
@@ -372,6 +373,7 @@ public:
       }
 
       // Output beats
+      if (top_->out_tvalid && first_cycle < 0) first_cycle = cycle_;
       if (top_->out_tvalid && top_->out_tready) {
         if (done) fail(rec, "beat after the last beat");
         const uint64_t data = top_->out_tdata;
@@ -432,6 +434,12 @@ public:
       const bool fine_done = late && cpl_err == expect.err && expect.err == ERR_OK &&
                              got == expect.out;
       if (!fine_kill && !fine_done) fail(rec, "zeroized record");
+    }
+    // A failed or raw record starts its output a fixed time after its release
+    if (exact && (expect.err != ERR_OK || rec.flag == 0) && expect.err != ERR_LZ4 &&
+        first_cycle - start_cycle != kStatusLat) {
+      fail(rec, "first beat " + std::to_string(first_cycle - start_cycle) +
+                    " cycles after the release, expected " + std::to_string(kStatusLat));
     }
     if (ok) {
       total_bytes += rec.len;
