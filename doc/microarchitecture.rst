@@ -230,9 +230,9 @@ the writer places the tag, so the next record's header can never pass it.
 Every block other than J0 reserves an output FIFO entry when it is decided.
 The decision waits until the FIFO count plus the reservations leaves room, so
 seal_out backpressure stalls the schedule and never the AES pipeline. The
-output FIFO holds OUT_DEPTH = (REQ_LAT + AES_LAT + TAG_LAT)/2 + 4 = 24
-entries of one 16-byte block each, and seal_out sends each entry as two
-beats.
+output FIFO holds OUT_DEPTH entries of one 16-byte block each, where
+(REQ_LAT + AES_LAT + TAG_LAT)/2 + 4 = 24 is rounded up to a power of two
+(32), and seal_out sends each entry as two beats.
 
 6.2 Admission
 -------------
@@ -244,7 +244,7 @@ candidate is offered and all of these hold:
 * one of the four packer record slots is free,
 * a staging buffer is free and the former FIFO has room,
 * the candidate's output phase would start no earlier than the previous
-  record's phase ends.
+  record's phase ends and its output has left seal_out.
 
 The packer keeps ``free_in_q``, the cycles left until the newest record's
 phase ends. At a good start it is loaded from the worst case, which is the
@@ -254,6 +254,19 @@ take input beats, so a gap in the previous packet can not make two phases
 overlap. A candidate's phase would start at
 1 + ceil_even(beats(L) - 1 + LZ4C_DRAIN + OUT_OFFSET) cycles, where
 beats(L) = max(1, ceil(L/8)).
+
+The plan behind ``free_in_q`` assumes that seal_out is ready. The packer
+also keeps ``slip_q``, the cycles by which the output has fallen behind that
+plan since the newest good record started. It grows by one in every cycle in
+which seal_out holds a beat and by two for every seal slot in which a full
+output FIFO held back an item. It counts down once ``free_in_q`` is zero and
+clears when the schedule, the reservations and the output FIFO are empty. A
+candidate is admitted only when its phase would start no earlier than
+``free_in_q`` + ``slip_q`` cycles from now, with 4 cycles more while the
+output FIFO is within one entry of full, and never in a cycle in which
+seal_out holds a beat. A record whose seal_out is ready from its first beat
+on therefore has the latency of section 6.3. Under backpressure the two
+terms are added, so admission can wait longer than the output needs.
 
 The compressor takes the first beat only when the admit is set, the cycle is a
 seal slot, the previous record has left the window pipeline, one of its two
@@ -445,6 +458,9 @@ ade_lz4c_chk        stable handshakes, first beat only admitted and in a seal
                     every offered beat taken once a packet has started
 ade_pack_chk        seal_out beat rules, output FIFO room, requests in seal
                     slots, tag in the length block slot, no overlapping phases,
+                    no due record held behind another and no first entry
+                    queued behind the previous record unless seal_out stalled
+                    after the record's first beat,
                     hash power sequence, staging read only after write,
                     sequences always taken, one history free and one
                     completion per record in order, no IV of a zeroized

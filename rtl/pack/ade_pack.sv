@@ -99,6 +99,7 @@ module ade_pack
   logic      [            1:0] drop_release;
   logic      [OUT_COUNT_W-1:0] out_count;
   logic                        out_release;
+  logic                        out_stall;
 
   // ==========================================================================
   // Sequence intake
@@ -199,6 +200,7 @@ module ade_pack
       .out_release            (out_release),
       .drop_release           (drop_release),
       .desc_room              (desc_room),
+      .out_stall              (out_stall),
       .item_valid             (item_valid),
       .item                   (item),
       .desc_push              (desc_push),
@@ -256,6 +258,7 @@ module ade_pack
       .out_push             (out_push),
       .out_push_ready       (out_push_ready),
       .final_slot           (final_slot),
+      .out_stall            (out_stall),
       .pack_ctl_cpl_valid   (pack_ctl_cpl_valid),
       .pack_ctl_cpl         (pack_ctl_cpl),
       .seal_out_tvalid      (seal_out_tvalid),

@@ -98,24 +98,89 @@ module ade_pack_chk
   a_tag_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) ghash_pack_tag_valid |-> final_slot);
 
-  // A record whose start time has come must find the schedule idle, unless
-  // seal_out backpressure has delayed the schedule since it was last idle.
-  logic late_allowed_q;
+  // A record whose start time has come must find the schedule idle and be at
+  // the head of the record table, and its first output entry must find the
+  // output FIFO empty. Either may wait only when seal_out held a beat in or
+  // after the cycle the record's first beat was taken.
+  logic                 out_stall;
+  logic [REC_SLOTS-1:0] late_allowed_q;
+  logic [REC_SLOTS-1:0] rec_due;
+  logic [REC_SLOTS-1:0] rec_waiting;
+
+  assign out_stall = seal_out_tvalid && !seal_out_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_allowed_q <= 1'b0;
-    end else if (seal_out_tvalid && !seal_out_tready) begin
-      late_allowed_q <= 1'b1;
-    end else if (!phase_active && !phase_due) begin
-      late_allowed_q <= 1'b0;
+      late_allowed_q <= '0;
+    end else begin
+      for (int i = 0; i < REC_SLOTS; i++) begin
+        if (out_stall) begin
+          late_allowed_q[i] <= 1'b1;
+        end else if (lz4c_pack_start_valid && (u_sched.alloc_ptr_q == REC_ID_W'(i))) begin
+          late_allowed_q[i] <= 1'b0;
+        end
+      end
     end
+  end
+
+  for (genvar i = 0; i < REC_SLOTS; i++) begin : g_rec_due
+    assign rec_due[i] = u_sched.tbl_valid_q[i] && u_sched.tbl_q[i].ended &&
+                        (u_sched.tbl_q[i].job.err == ERR_OK) && !u_sched.tbl_q[i].killed &&
+                        !(ctl_all_zeroize_valid && (ctl_all_zeroize_ctx == u_sched.tbl_q[i].job.ctx)) &&
+                        (u_sched.wait_q[i] == '0);
+    assign rec_waiting[i] = rec_due[i] && (phase_active || (u_sched.head_ptr_q != REC_ID_W'(i)));
   end
 
   a_no_overlap :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    phase_due && phase_active |-> late_allowed_q
+    phase_due && phase_active |-> late_allowed_q[u_sched.head_ptr_q]
+  );
+
+  a_due_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_waiting & ~late_allowed_q) == '0);
+
+  // Output entries are pushed in record order, one final entry per record
+  localparam int OUT_TRACK = 16;
+
+  logic [        OUT_TRACK-1:0] out_late_q;
+  logic [$clog2(OUT_TRACK)-1:0] out_wr_q;
+  logic [$clog2(OUT_TRACK)-1:0] out_rd_q;
+  logic                         out_begun_q;
+  logic                         out_final;
+
+  assign out_final = out_push && (u_out.fifo_in.kind != OUT_DATA);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_late_q  <= '0;
+      out_wr_q    <= '0;
+      out_rd_q    <= '0;
+      out_begun_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < OUT_TRACK; i++) begin
+        if (out_stall) begin
+          out_late_q[i] <= 1'b1;
+        end else if (lz4c_pack_start_valid && (out_wr_q == $clog2(OUT_TRACK)'(i))) begin
+          out_late_q[i] <= 1'b0;
+        end
+      end
+      if (lz4c_pack_start_valid) begin
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (out_final) begin
+        out_rd_q    <= out_rd_q + 1'b1;
+        out_begun_q <= 1'b0;
+      end else if (out_push) begin
+        out_begun_q <= 1'b1;
+      end
+    end
+  end
+
+  a_out_no_queue :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    out_push && !out_final && !out_begun_q && (u_out.out_count != '0) |-> out_late_q[out_rd_q]
   );
 
   // Hash powers: LANES for every block until the last LANES - 1, which count

@@ -34,6 +34,7 @@ module ade_pack_out
     output logic                   out_push,
     output logic                   out_push_ready,
     output logic                   final_slot,
+    output logic                   out_stall,
 
     output logic pack_ctl_cpl_valid,
     output cpl_t pack_ctl_cpl,
@@ -260,6 +261,7 @@ module ade_pack_out
 
   assign is_err = (fifo_out.kind == OUT_ERR);
   assign accept = seal_out_tvalid && seal_out_tready;
+  assign out_stall = seal_out_tvalid && !seal_out_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

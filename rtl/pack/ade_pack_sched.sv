@@ -42,6 +42,7 @@ module ade_pack_sched
     input logic                   out_release,
     input logic [            1:0] drop_release,
     input logic                   desc_room,
+    input logic                   out_stall,
 
     // Decided items and records
     output logic  item_valid,
@@ -210,13 +211,38 @@ module ade_pack_sched
   // ==========================================================================
 
   // free_in_q bounds the cycles from now to the end of the newest record's
-  // phase. It holds still while that record may still be taking input, so an
-  // input gap of the previous packet cannot make two phases overlap.
+  // phase, as planned with seal_out ready. It holds still while that record
+  // may still be taking input, so an input gap of the previous packet cannot
+  // make two phases overlap.
+  //
+  // slip_q bounds how far the output has fallen behind that plan since the
+  // newest good record started. Every cycle seal_out holds a beat adds one,
+  // and every seal slot in which a full output FIFO held back an item adds
+  // two. It counts down once free_in_q is spent and clears when nothing is
+  // left to send. A saturated count holds until that clear.
+  //
+  // A FIFO within one entry of full can still hold back two seal slots after
+  // seal_out turns ready, which STALL_AHEAD covers, and no record is admitted
+  // in a cycle that holds a beat. A record admitted with seal_out ready from
+  // its first beat on therefore never waits for the one before it.
+
+  localparam int STALL_AHEAD = 4;
+  localparam int BOUND_W = FREE_W + 2;
 
   logic [   FREE_W-1:0] free_in_q;
+  logic [   FREE_W-1:0] slip_q;
   logic [REC_LEN_W-1:0] input_left_q;
   logic                 latest_open_q;
   logic                 admit_q;
+
+  logic                 sched_stall;
+  logic                 sched_stall_q;
+  logic                 sched_empty;
+  logic [          1:0] slip_step;
+  logic                 slip_full;
+  logic                 free_hold;
+  logic                 out_near_full;
+  logic [  BOUND_W-1:0] busy_bound;
 
   logic [   FREE_W-1:0] cand_start;
   logic [   FREE_W-1:0] start_span;
@@ -261,6 +287,8 @@ module ade_pack_sched
       end_bucket
   ) - FREE_W'(1);
 
+  assign free_hold = latest_open_q && (input_left_q == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_in_q     <= '0;
@@ -273,7 +301,7 @@ module ade_pack_sched
         free_in_q <= start_span;
       end else if (lz4c_pack_start_valid) begin
         free_in_q <= start_bound;
-      end else if (!end_latest && !(latest_open_q && (input_left_q == '0))) begin
+      end else if (!end_latest && !free_hold) begin
         free_in_q <= free_dec;
       end
 
@@ -295,7 +323,8 @@ module ade_pack_sched
   end
 
   assign admit_d = lz4c_pack_cand_valid && !lz4c_pack_start_valid && !tbl_valid_q[alloc_ptr_q] &&
-                   (stage_busy_q != 2'b11) && form_fifo_ready && (cand_start >= free_in_q);
+                   (stage_busy_q != 2'b11) && form_fifo_ready && !out_stall &&
+                   (BOUND_W'(cand_start) >= busy_bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,6 +559,47 @@ module ade_pack_sched
       cur_killed_q <= 1'b0;
     end else if (zero_match(zeroize_valid, zeroize_ctx, cur_ctx_q)) begin
       cur_killed_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Output stall slip
+  // ==========================================================================
+
+  assign sched_stall = decide && !item_en && (active_q || (head_ready && (head_error || head_due)));
+  assign slip_step = {sched_stall_q, out_stall};
+  assign sched_empty = !active_q && (tbl_valid_q == '0) && (out_count == '0) && (resv_q == '0);
+  assign slip_full = (slip_q >= FREE_W'(2 ** FREE_W - 4));
+  assign out_near_full = (OUT_COUNT_W + 2)'(out_count) + resv_q + (OUT_COUNT_W + 2)'(2) >
+                         (OUT_COUNT_W + 2)'(OUT_DEPTH);
+  assign busy_bound    = BOUND_W'(free_in_q) + BOUND_W'(slip_q) +
+                         (out_near_full ? BOUND_W'(STALL_AHEAD) : '0);
+
+  // The held slot is counted a cycle late to keep the decision off this path.
+  // The margin of a nearly full FIFO covers the admission in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_stall_q <= 1'b0;
+    end else begin
+      sched_stall_q <= sched_stall;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_q <= '0;
+    end else begin
+      if (start_good) begin
+        slip_q <= FREE_W'(slip_step);
+      end else if (sched_empty) begin
+        slip_q <= '0;
+      end else if (slip_full) begin
+        slip_q <= '1;
+      end else if (slip_step != 2'd0) begin
+        slip_q <= slip_q + FREE_W'(slip_step);
+      end else if ((free_in_q == '0) && !free_hold && (slip_q != '0)) begin
+        slip_q <= slip_q - FREE_W'(1);
+      end
     end
   end
 
