@@ -21,6 +21,11 @@ KeyProbe::~KeyProbe() {
   if (active_probe == this) active_probe = nullptr;
 }
 
+// Called at the rising edge, for the frame two cycles on
+int KeyProbe::mode() const {
+  return mode_ | (open_reads_.count(env_.cycle() + 2) ? static_cast<int>(kProbeOpenDump) : 0);
+}
+
 // Called at the falling edge, before the cycle counter moves on
 void KeyProbe::record(int storage, int unit, int entry, const uint32_t* value) {
   ProbeValue& word = frames[env_.cycle() + 1].words[ProbeKey(storage, unit, entry)];

@@ -7,6 +7,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <tuple>
 
 namespace tb {
@@ -97,7 +98,10 @@ class KeyProbe {
   ~KeyProbe();
 
   void set_mode(int mode) { mode_ = mode; }
-  int mode() const { return mode_; }
+  int mode() const;
+
+  // Both open buffers in full in the frame of that cycle, env.cycle() + 2 at the earliest
+  void read_open_buffers_at(uint64_t cycle) { open_reads_.insert(cycle); }
   void record(int storage, int unit, int entry, const uint32_t* value);
   void record_part(int storage, int unit, int entry, const uint32_t* value);
 
@@ -106,6 +110,7 @@ class KeyProbe {
  private:
   Env& env_;
   int mode_ = 0;
+  std::set<uint64_t> open_reads_;
 };
 
 }  // namespace tb

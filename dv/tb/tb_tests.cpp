@@ -6,7 +6,9 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <memory>
 
+#include "Vade_cte_top.h"
 #include "corpus.h"
 #include "tb_check.h"
 #include "tb_data.h"
@@ -421,5 +423,168 @@ TB_TEST(seal_latency_long) { latency_run(env, kShapes, 1200, false); }
 TB_TEST(seal_latency_1000) { latency_run(env, {{1000, 2}}, 1000, false); }
 TB_TEST(seal_latency_open_load) { latency_run(env, kShapes, 42, true, true); }
 TB_TEST(dr10_latency_gaps) { latency_run(env, kShapes, 42, true, false, 40); }
+
+// ============================================================================
+// Seal admission under seal_out backpressure
+// ============================================================================
+
+namespace {
+
+constexpr long kSealLatencyConstant = 57;  // C_SEAL
+
+long seal_latency_of(size_t length, int bucket) {
+  const long beats = std::max<long>(1, static_cast<long>((length + 7) / 8));
+  return 2 * (beats / 2) + 2 * (bucket / 16 + 3) + kSealLatencyConstant;
+}
+
+// seal_out_tready as driven, by handshake cycle
+struct ReadyTrace {
+  std::vector<uint8_t> high;
+
+  void set(uint64_t cycle, bool value) {
+    if (high.size() <= cycle) high.resize(cycle + 1, 1);
+    high[cycle] = value;
+  }
+
+  bool high_from_to(uint64_t first, uint64_t last) const {
+    for (uint64_t cycle = first; cycle <= last; ++cycle) {
+      if (cycle < high.size() && !high[cycle]) return false;
+    }
+    return true;
+  }
+};
+
+}  // namespace
+
+// A short record offered right behind a long one whose output is held
+TB_TEST(seal_admit_stall) {
+  constexpr int kStallCycles = 40;
+  const int ctx = 1;
+  env.in_valid_probability = 1.0;
+  env.job_gap_max = 0;
+  env.load_key(random_key(env, ctx, false));
+  if (!env.run_until_idle()) return;
+
+  // The ready driven now is sampled in the next cycle, as is seal_out_tvalid
+  auto left = std::make_shared<int>(-1);
+  env.seal_out_ready_fn = [&env, left]() {
+    if (*left < 0 && env.dut()->seal_out_tvalid) *left = kStallCycles;
+    if (*left <= 0) return true;
+    --*left;
+    return false;
+  };
+  uint64_t first_valid = 0;
+  uint64_t low_cycles = 0;
+  env.sample_hook = [&env, &first_valid, &low_cycles]() {
+    if (first_valid == 0 && env.dut()->seal_out_tvalid) first_valid = env.cycle() + 1;
+    if (first_valid != 0 && !env.dut()->seal_out_tready) ++low_cycles;
+  };
+
+  const int first = env.seal(ctx, random_bytes(env.rng(), 1000), 0);
+  const int second = env.seal(ctx, random_bytes(env.rng(), 72), 0);
+  const bool done = env.run_until_idle(200000);
+  env.sample_hook = nullptr;
+  env.seal_out_ready_fn = nullptr;
+  if (!done) return;
+
+  if (low_cycles != kStallCycles) {
+    env.fail("admit: seal_out_tready was low for %llu cycles after the first valid, not %d",
+             static_cast<unsigned long long>(low_cycles), kStallCycles);
+  }
+  if (!env.seal_latency.count(first) || !env.seal_latency.count(second)) {
+    env.fail("admit: a seal has no latency");
+    return;
+  }
+
+  const int bucket = env.seal_bucket[second];
+  const long expected = seal_latency_of(72, bucket);
+  const long seen = static_cast<long>(env.seal_latency[second]);
+  std::printf("admit: first record in at %llu, out %llu to %llu; second in %llu to %llu, out at %llu\n",
+              static_cast<unsigned long long>(env.first_in_cycle[first]),
+              static_cast<unsigned long long>(env.first_out_cycle[first]),
+              static_cast<unsigned long long>(env.last_out_cycle[first]),
+              static_cast<unsigned long long>(env.first_in_cycle[second]),
+              static_cast<unsigned long long>(env.last_in_cycle[second]),
+              static_cast<unsigned long long>(env.last_out_cycle[second]));
+  std::printf("admit: second record (L 72, bucket %d) latency %ld cycles, the formula gives %ld\n", bucket, seen,
+              expected);
+  if (bucket != 128) env.fail("admit: the 72-byte record has bucket %d, expected 128", bucket);
+  if (seen != expected) env.fail("admit: second record took %ld cycles, the formula gives %ld", seen, expected);
+
+  // Every wait falls before the first beat
+  const uint64_t beats = (72 + 7) / 8;
+  if (env.last_in_cycle[second] - env.first_in_cycle[second] != beats - 1) {
+    env.fail("admit: the second record's %llu beats were taken over %llu cycles",
+             static_cast<unsigned long long>(beats),
+             static_cast<unsigned long long>(env.last_in_cycle[second] - env.first_in_cycle[second] + 1));
+  }
+}
+
+// Back-to-back seals, a third of them refused at dispatch, under long ready bursts
+TB_TEST(seal_admit_bursts) {
+  constexpr int kJobs = 240;
+  constexpr int kBurstMax = 400;
+  constexpr double kBurstChance = 0.01;
+  const ade::Params& params = env.model().params();
+  const int ctx = 1;
+  const int empty_ctx = 2;
+  const int locked_ctx = 3;
+  env.in_valid_probability = 1.0;
+  env.job_gap_max = 0;
+  env.load_key(random_key(env, ctx, env.rng()() & 1));
+  env.load_key(random_key(env, locked_ctx, false, true));
+  if (!env.run_until_idle()) return;
+
+  auto trace = std::make_shared<ReadyTrace>();
+  auto low_left = std::make_shared<int>(0);
+  env.seal_out_ready_fn = [&env, trace, low_left]() {
+    if (*low_left == 0 && env.rng()() % 10000 < static_cast<uint64_t>(kBurstChance * 10000)) {
+      *low_left = 1 + static_cast<int>(env.rng()() % kBurstMax);
+    }
+    const bool high = *low_left == 0;
+    if (!high) --*low_left;
+    trace->set(env.cycle() + 1, high);
+    return high;
+  };
+
+  const size_t longest = std::min<size_t>(1200, static_cast<size_t>(params.max_record));
+  std::map<int, size_t> lengths;
+  std::vector<int> records;
+  int refused = 0;
+  for (int i = 0; i < kJobs; ++i) {
+    const size_t length = 300 + env.rng()() % (longest - 300 + 1);
+    const int granule = static_cast<int>(env.rng()() % 4);
+    if (env.rng()() % 3 == 0) {
+      env.seal(env.rng()() & 1 ? locked_ctx : empty_ctx, random_bytes(env.rng(), length), granule);
+      ++refused;
+      continue;
+    }
+    records.push_back(env.seal(ctx, random_bytes(env.rng(), length), granule));
+    lengths[records.back()] = length;
+  }
+  const bool done = env.run_until_idle(5000000);
+  env.seal_out_ready_fn = nullptr;
+  if (!done) return;
+
+  int checked = 0;
+  for (int id : records) {
+    if (!env.seal_latency.count(id) || !env.first_in_cycle.count(id)) {
+      env.fail("admit: job %d has no latency", id);
+      continue;
+    }
+    if (!trace->high_from_to(env.first_in_cycle[id], env.last_out_cycle[id])) continue;
+    ++checked;
+    const long expected = seal_latency_of(lengths[id], env.seal_bucket[id]);
+    const long seen = static_cast<long>(env.seal_latency[id]);
+    if (seen != expected) {
+      env.fail("admit: job %d (L %zu, bucket %d) with seal_out ready throughout took %ld cycles, the formula "
+               "gives %ld",
+               id, lengths[id], env.seal_bucket[id], seen, expected);
+    }
+  }
+  std::printf("admit: %zu records, %d refused jobs, %d latencies free of backpressure checked\n", records.size(),
+              refused, checked);
+  if (checked == 0) env.fail("admit: no record ran with seal_out ready throughout");
+}
 
 }  // namespace tb

@@ -407,6 +407,46 @@ TB_TEST(open_verdict_timing) {
 }
 
 // ============================================================================
+// Status timing of short raw records
+// ============================================================================
+
+// Each record is opened alone, so C_STATUS holds for every length
+TB_TEST(open_status_short) {
+  constexpr long kStatusCycles = 62;  // C_STATUS
+  const int ctx = 2;
+  const ade::KeyLoad key = random_key(env, ctx, false);
+  env.load_key(key);
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  if (!env.run_until_idle()) return;
+
+  const size_t lengths[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 15, 16, 17, 40};
+  for (size_t length : lengths) {
+    const auto data = random_bytes(env.rng(), length);
+    const std::vector<uint8_t> record = valid_record(key, ctx, length, 0x00, data, 64, env.rng()());
+    std::vector<uint8_t> flipped = record;
+    flipped[20] ^= 0x01;
+    const std::vector<uint8_t>* sent[] = {&record, &flipped};
+    for (int kind = 0; kind < 2; ++kind) {
+      const bool fails = kind == 1;
+      const int id = env.open(ctx, *sent[kind]);
+      if (!env.run_until_idle()) return;
+      if (!env.first_out_cycle.count(id) || !env.last_in_cycle.count(id)) {
+        env.fail("status: L %zu %s has no output", length, fails ? "failed" : "passing");
+        continue;
+      }
+      const long delay = static_cast<long>(env.first_out_cycle[id]) - static_cast<long>(env.last_in_cycle[id]);
+      std::printf("status: L %2zu %-7s first open_out beat %ld cycles after the last open_in beat\n", length,
+                  fails ? "failed" : "passing", delay);
+      if (delay != kStatusCycles) {
+        env.fail("status: L %zu %s record, first open_out beat %ld cycles after the last open_in beat, expected %ld",
+                 length, fails ? "failed" : "passing", delay, kStatusCycles);
+      }
+    }
+  }
+}
+
+// ============================================================================
 // Malformed LZ4 under a valid tag
 // ============================================================================
 

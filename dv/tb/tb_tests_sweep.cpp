@@ -7,10 +7,13 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "Vade_cte_top.h"
 #include "tb_data.h"
 #include "tb_probe.h"
 #include "tb_tests.h"
@@ -371,5 +374,228 @@ TB_TEST(open_sweep_readback) { open_sweep(env, true); }
 
 // Every word a failed record wrote reads zero before the buffer's next use
 TB_TEST(open_sweep_written) { open_sweep(env, false); }
+
+// ============================================================================
+// Reset during an open
+// ============================================================================
+
+namespace {
+
+constexpr long kVerdictCycles = 55;       // C_VERDICT
+constexpr int kSynchronizerCycles = 5;    // C_READY less the NUM_CTX sweep cycles
+constexpr int kResetCycles = 8;
+constexpr int kSweptWords = 9;
+constexpr size_t kRecordBytes = 900;
+
+// C_OPEN_READY, release of rst_n to the first open_in beat taken
+int open_input_limit(const ade::Params& params) {
+  return std::min(params.max_record / 16, 256) + 3;
+}
+
+// First cycle each port is seen ready after a reset release
+struct ReleaseWatch {
+  uint64_t job = 0;
+  uint64_t key = 0;
+  uint64_t open_in = 0;
+};
+
+// Words of both buffers that hold 16 bytes of the plaintext at any offset,
+// or its last bytes in the word that a raw record puts them in
+int plaintext_words(Env& env, const ProbeFrame& frame, int words, const std::vector<uint8_t>& plain,
+                    const char* when) {
+  std::set<Word> windows;
+  for (size_t i = 0; i + 16 <= plain.size(); ++i) {
+    Word window;
+    std::copy(plain.begin() + i, plain.begin() + i + 16, window.begin());
+    windows.insert(window);
+  }
+  const size_t tail_word = plain.size() / 16;
+  const size_t tail_bytes = plain.size() % 16;
+
+  int found = 0;
+  for (int b = 0; b < kBuffers; ++b) {
+    int first = -1;
+    int last = -1;
+    int count = 0;
+    for (int w = 0; w < words; ++w) {
+      const ProbeValue* value = frame.find(kOpenBuffer, b, w);
+      if (!value) {
+        env.fail("open reset: the probe read no word %d of buffer %d %s", w, b, when);
+        return found;
+      }
+      const Word word = word_of(*value);
+      bool plaintext = !zero(word) && windows.count(word);
+      if (!plaintext && tail_bytes >= 4 && static_cast<size_t>(w) == tail_word) {
+        plaintext = std::equal(word.begin(), word.begin() + tail_bytes, plain.begin() + 16 * tail_word);
+      }
+      if (!plaintext) continue;
+      if (first < 0) first = w;
+      last = w;
+      ++count;
+    }
+    if (count) {
+      env.fail("open reset: %s, buffer %d holds plaintext of the record in %d words (words %d to %d)", when, b,
+               count, first, last);
+    }
+    found += count;
+  }
+  return found;
+}
+
+// Both buffers read in full two cycles from now
+const ProbeFrame* read_buffers(Env& env, KeyProbe& probe) {
+  const uint64_t at = env.cycle() + 2;
+  probe.read_open_buffers_at(at);
+  env.run_cycles(3);
+  auto frame = probe.frames.find(at);
+  if (frame == probe.frames.end() || !frame->second.find(kOpenBuffer, 0, 0)) {
+    env.fail("open reset: the probe did not read the buffers in cycle %llu (is ade_key_probe built in?)",
+             static_cast<unsigned long long>(at));
+    return nullptr;
+  }
+  return &frame->second;
+}
+
+// A 900-byte raw record cut by a reset, unverified or failed in its sweep.
+// After the reset no buffer word may hold its plaintext, every port opens
+// in the first cycle allowed and a passing record opens.
+void open_reset(Env& env, bool failing) {
+  const ade::Params& params = env.model().params();
+  const int words = params.max_record / 16;
+  const int ctx = 1;
+  const int empty_ctx = 2;
+  ade::KeyLoad key = random_key(env, ctx, true);
+  env.load_key(key);
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.job_gap_max = 0;
+  if (!env.run_until_idle()) return;
+
+  KeyProbe probe(env);
+  const std::vector<uint8_t> plain = random_bytes(env.rng(), kRecordBytes);
+  std::vector<uint8_t> record = valid_record(key, ctx, plain.size(), 0x00, plain, 64, 7000);
+  if (failing) record[record.size() - 16] ^= 0x01;
+  const int id = env.open(ctx, record);
+
+  // Plain and sweep writes seen through the buffer ports
+  int plain_writes = 0;
+  int sweep_writes = 0;
+  auto count_writes = [&]() {
+    while (!probe.frames.empty() && probe.frames.begin()->first <= env.cycle()) {
+      for (int b = 0; b < kBuffers; ++b) {
+        const ProbeValue* status = probe.frames.begin()->second.find(kOpenWatch, b, 0);
+        if (!status) continue;
+        const uint32_t flags = (*status)[0] >> 24;
+        if ((flags >> 5) & 1) ++plain_writes;
+        if ((flags >> 2) & 1) ++sweep_writes;
+      }
+      probe.frames.erase(probe.frames.begin());
+    }
+  };
+  probe.set_mode(kProbeOpenWatch);
+
+  const int record_words = static_cast<int>((plain.size() + 15) / 16);
+  const char* what = failing ? "failed record in its sweep" : "unverified record";
+  if (!failing) {
+    // Reset once about half of the record's words are written
+    if (!env.run_until([&] {
+          count_writes();
+          return plain_writes >= record_words / 2;
+        }, 20000)) {
+      env.fail("open reset: the record wrote %d of its %d words", plain_writes, record_words);
+      return;
+    }
+    if (env.last_in_cycle.count(id) && env.cycle() >= env.last_in_cycle[id] + kVerdictCycles) {
+      env.fail("open reset: half the words were written only after the verdict");
+    }
+  } else {
+    // Reset kSweptWords cycles after the verdict, inside the sweep
+    if (!env.run_until([&] {
+          count_writes();
+          return env.last_in_cycle.count(id) != 0;
+        }, 20000)) {
+      env.fail("open reset: the failed record was not taken");
+      return;
+    }
+    const uint64_t at = env.last_in_cycle[id] + kVerdictCycles + kSweptWords;
+    env.run_until([&] {
+      count_writes();
+      return env.cycle() + 1 >= at;
+    }, 20000);
+  }
+  count_writes();
+  std::printf("open reset: %s, reset at cycle %llu after %d plain and %d sweep writes\n", what,
+              static_cast<unsigned long long>(env.cycle() + 1), plain_writes, sweep_writes);
+  probe.set_mode(0);
+  env.run_cycles(2);
+  probe.frames.clear();
+
+  // Reset, then a key load and an open on an EMPTY context offered from the release
+  env.reset(kResetCycles, false);
+  const uint64_t release = env.cycle();
+  env.free_order = true;
+  auto watch = std::make_shared<ReleaseWatch>();
+  env.sample_hook = [&env, watch]() {
+    Vade_cte_top* top = env.dut();
+    const uint64_t cycle = env.cycle() + 1;
+    if (top->job_ready && watch->job == 0) watch->job = cycle;
+    if (top->key_ready && watch->key == 0) watch->key = cycle;
+    if (top->open_in_tready && watch->open_in == 0) watch->open_in = cycle;
+  };
+  key = random_key(env, ctx, true);
+  env.load_key(key);
+  const int refused = env.open(empty_ctx, random_bytes(env.rng(), 96));
+  const std::vector<uint8_t> next_plain = random_bytes(env.rng(), kRecordBytes);
+  env.open(ctx, valid_record(key, ctx, next_plain.size(), 0x00, next_plain, 64, 7001));
+  env.offer_now();
+
+  const int limit = open_input_limit(params);
+  if (!env.run_until([&] { return watch->open_in != 0; }, limit + 1000)) {
+    env.fail("open reset: open_in_tready did not rise within %d cycles of the release", limit + 1000);
+    env.sample_hook = nullptr;
+    return;
+  }
+  const uint64_t ready_cycles = static_cast<uint64_t>(params.num_ctx + kSynchronizerCycles);
+  std::printf("open reset: release at %llu, job_ready after %llu cycles, key_ready after %llu, open_in_tready after "
+              "%llu\n",
+              static_cast<unsigned long long>(release), static_cast<unsigned long long>(watch->job - release),
+              static_cast<unsigned long long>(watch->key - release),
+              static_cast<unsigned long long>(watch->open_in - release));
+  if (watch->job - release != ready_cycles || watch->key - release != ready_cycles) {
+    env.fail("open reset: job_ready after %llu cycles and key_ready after %llu, C_READY is %llu",
+             static_cast<unsigned long long>(watch->job - release),
+             static_cast<unsigned long long>(watch->key - release), static_cast<unsigned long long>(ready_cycles));
+  }
+  if (env.accept_cycle[refused] != watch->job || env.key_accept_cycles.empty() ||
+      env.key_accept_cycles.back() != watch->key) {
+    env.fail("open reset: a job or key offered from the release was not taken in the first ready cycle");
+  }
+  if (watch->open_in - release != static_cast<uint64_t>(limit)) {
+    env.fail("open reset: open_in_tready rose %llu cycles after the release, C_OPEN_READY is %d",
+             static_cast<unsigned long long>(watch->open_in - release), limit);
+  }
+  if (!env.first_in_cycle.count(refused) || env.first_in_cycle[refused] != watch->open_in) {
+    env.fail("open reset: the open packet offered from the release was not taken when open_in_tready rose");
+  }
+
+  // No word holds plaintext of the record once the block takes open input
+  const ProbeFrame* frame = read_buffers(env, probe);
+  if (frame) plaintext_words(env, *frame, words, plain, "when open_in_tready rises");
+  probe.frames.clear();
+  env.sample_hook = nullptr;
+
+  if (!env.run_until_idle()) return;
+  env.free_order = false;
+  frame = read_buffers(env, probe);
+  if (frame) plaintext_words(env, *frame, words, plain, "after the next record");
+}
+
+}  // namespace
+
+// A reset while an unverified record is written
+TB_TEST(open_reset_unverified) { open_reset(env, false); }
+
+// A reset while a failed record is swept
+TB_TEST(open_reset_sweep) { open_reset(env, true); }
 
 }  // namespace tb
