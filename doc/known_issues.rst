@@ -377,13 +377,6 @@ far are listed in the following table.
        mutants`` prints them and does not run them, because the controller's
        top-level list still has failing tests (section 1). They join when
        that list passes.
-   * - Memory W beats wait for their AW
-     - The memory port offers the W beats of a write only after its AW has
-       been accepted. AXI lets a slave wait for WVALID before it raises
-       AWREADY, and such a slave would never take the AW, so the port can
-       hang against it. The harness memory and the datasheet (section 7)
-       take AW first. The fix is to queue the W order entry when the AW is
-       offered, not when it is accepted.
    * - Init rate
      - The plan gives one node per 4 cycles for the init engine. The tree
        unit measures about 8.7 cycles per node at the default build and 17.4

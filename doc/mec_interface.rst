@@ -542,8 +542,11 @@ The memory port keeps these rules at all times:
   No transaction is issued to a byte that an outstanding transaction also
   covers when either of the two is a write. A transaction is outstanding from
   its address handshake until its last R beat or its B.
-- W beats are sent in the order of their AWs, and never before the cycle in
-  which their AW is sent.
+- W beats are sent in the order of their AWs. The beats of a write are
+  offered from the second cycle after its AW is first offered and never wait
+  for ``mem_awready``, so the memory can wait for ``mem_wvalid`` before it
+  asserts ``mem_awready`` and can take W beats before their AW.
+  ``mem_awvalid`` never waits for ``mem_wready`` of its own write.
 - ``mem_bready`` is high in every cycle once the ready outputs have risen
   after reset.
 - Every read is issued with its landing place reserved. ``mem_rready`` can be
@@ -551,8 +554,8 @@ The memory port keeps these rules at all times:
   port is accepted within 64 cycles.
 - Any response other than OKAY is an error (MEM_READ or MEM_WRITE).
 - OFF, LOCKED and zeroize issue no transaction, except the W beats that an
-  issued AW still owes. W beats still owed after a zeroize or a lock are sent
-  with ``wstrb`` zero.
+  offered AW still owes. W beats not yet offered when a zeroize or a lock
+  begins are sent with ``wstrb`` zero.
 
 8 Errors
 ========
@@ -722,7 +725,7 @@ key            writes are accepted, dropped and log KEY
 memory         no new transaction after the cycle that follows the write's
                effect (an address loaded in the cycle the write takes effect
                is offered in the next). An address already offered stays
-               offered until it is taken. The W beats that issued AWs still
+               offered until it is taken. The W beats that offered AWs still
                owe are sent with ``wstrb`` zero. Every R beat and B still due
                is accepted and dropped, and logs no error.
 =============  =================================================================

@@ -1620,16 +1620,19 @@ in INIT, READY or FLUSH with no zeroize in progress.
 -----------
 
 The AW register also holds the W order entry of its write. The entry enters
-``u_w_order`` in the cycle the AW is sent, so a W beat is never offered
-before its AW. An AW is loaded only while fewer than MEM_WQ_LINES AWs owe W beats,
-counted from the load to the last W beat, so the queue never overflows. The W
+``u_w_order`` in the first cycle the AW is offered, not at its handshake, so
+W beats never wait for ``mem_awready`` and the first beat can be offered two
+cycles after the AW. The write enable of the queue comes from a flop behind
+the AW load, to keep the load off the queue's input path. An AW is loaded
+only while fewer than MEM_WQ_LINES AWs owe W beats, counted from the load to
+the last W beat, so the queue never overflows. The W
 register loads the next beat of the head entry when its source has one: the
 data queue for DATA, the tree unit for NODE, and the entry itself for MAC.
 ``mem_req_wline_sent`` pulses one cycle after the last beat of a DATA burst
 has been sent.
 
 Once the block is LOCKED or OFF, or a zeroize is in progress, the port stops
-waiting for write data: the beats still owed by sent AWs leave with zero data
+waiting for write data: the beats still owed by offered AWs leave with zero data
 and no strobes, the data queue is drained, and ``tree_mem_wbeat_ready`` is
 high. The data of those writes may never come, and a write without all its
 beats would leave its B, and with it ``mem_ctl_idle``, waiting for ever. The
@@ -1695,8 +1698,12 @@ a_order_write        no AW covers bytes of an outstanding read or write
 a_mac_strobes        a MAC write strobes exactly one half of its beat
 a_ar_id_free,        no ID is reused while a transaction with it is
 a_aw_id_free         outstanding
-a_w_after_aw         every W beat belongs to a sent AW, in AW order, with
-                     WLAST on its last beat
+a_w_after_aw         every W beat belongs to an offered AW, in offer order,
+                     with WLAST on its last beat
+a_w_no_aw_wait       the W order entry of an AW is present 1 cycle after the
+                     AW is first offered, whether or not AWREADY has been seen
+a_w_offer            a W beat whose data is present is valid in the next cycle
+a_w_abandon          a W beat loaded after a lock or a zeroize has no strobes
 a_r_known,           the memory answers only outstanding IDs, with len + 1
 a_b_known            R beats and RLAST on the last, and B after the last W
                      beat

@@ -102,7 +102,7 @@ module ade_mec_mem
     logic [INDEX_W-1:0] index;
   } mem_id_t;
 
-  // W beats owed by one sent AW. MAC writes carry their one beat.
+  // W beats owed by one AW. MAC writes carry their one beat.
   typedef struct packed {
     mem_kind_e         kind;
     logic [DATA_W-1:0] data;
@@ -207,6 +207,7 @@ module ade_mec_mem
   logic     [ MADDR_W-1:0] aw_addr_q;
   logic     [         7:0] aw_len_q;
   w_order_t                aw_order_q;
+  logic                    aw_new_q;
   logic     [W_OWED_W-1:0] w_owed_q;
   logic                    aw_slot_free;
   logic                    aw_room;
@@ -253,6 +254,15 @@ module ade_mec_mem
     end
   end
 
+  // First cycle of each AW offer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_new_q <= 1'b0;
+    end else begin
+      aw_new_q <= aw_load;
+    end
+  end
+
   // AWs loaded whose last W beat has not been sent
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,15 +303,16 @@ module ade_mec_mem
   logic      [STRB_W-1:0] w_load_strb;
   logic                   wline_sent_q;
 
-  // An AW's W beats are queued when the AW is sent, so no beat goes before
-  // its AW.
+  // The entry is queued in the first cycle its AW is offered, not at the AW
+  // handshake, because a slave may hold AWREADY until it sees WVALID. The
+  // write enable comes from a flop to keep the issue logic off the queue.
   ade_fifo #(
       .WIDTH(W_ORDER_W),
       .DEPTH(W_ORDER_DEPTH)
   ) u_w_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_sent),
+      .in_valid (aw_new_q),
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */

@@ -63,6 +63,10 @@ module ade_mec_mem_chk
     input logic issue_ok,
     input logic ar_load,
     input logic aw_load,
+    input logic abandon,
+    input logic w_load,
+    input logic order_valid,
+    input logic w_source_valid,
     input logic r_valid,
     input logic r_is_data,
     input logic r_in_ready
@@ -71,6 +75,7 @@ module ade_mec_mem_chk
   localparam int IDS = 2 ** ID_W;
   localparam int GRAN_W = MADDR_W - 3;
   localparam int RREADY_LOW_MAX = 64;
+  localparam int W_ORDER_CYCLES = 1;
 
   // A transaction covers 8-byte granules first to last
   typedef struct packed {
@@ -78,6 +83,12 @@ module ade_mec_mem_chk
     logic [GRAN_W-1:0] first;
     logic [GRAN_W-1:0] last;
   } range_t;
+
+  // An offered AW that still owes W beats
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [7:0]      len;
+  } w_owner_t;
 
   logic ar_sent;
   logic aw_sent;
@@ -114,6 +125,10 @@ module ade_mec_mem_chk
     mem_wvalid && !mem_wready |=> mem_wvalid && $stable(
       {mem_wdata, mem_wstrb, mem_wlast}
   ));
+
+  // Beats owed after a lock or a zeroize carry no strobes
+  a_w_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n) w_load && abandon |=> mem_wstrb == '0);
 
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,27 +196,28 @@ module ade_mec_mem_chk
   // Outstanding transactions
   // ==========================================================================
 
-  range_t            rd_q      [IDS];
-  range_t            wr_q      [IDS];
-  logic              half_q    [IDS];
-  logic   [    15:0] strb_q    [IDS];
-  int                r_beat_q  [IDS];
-  logic   [     7:0] rd_len_q  [IDS];
-  logic   [     7:0] wr_len_q  [IDS];
-  int                w_beat_q;
-  logic   [ID_W-1:0] w_ids_q   [  $];
-  range_t            ar_range;
-  range_t            aw_range;
-  logic              ar_clash;
-  logic              aw_clash;
-  logic              r_known;
-  logic              r_last_ok;
-  logic              b_known;
-  logic              w_owed;
-  logic              w_last_ok;
-  logic              b_after_w;
-  logic              idle_ok;
-  int                w_done_q  [IDS];
+  range_t          rd_q       [IDS];
+  range_t          wr_q       [IDS];
+  logic            half_q     [IDS];
+  logic     [15:0] strb_q     [IDS];
+  int              r_beat_q   [IDS];
+  logic     [ 7:0] rd_len_q   [IDS];
+  int              w_beat_q;
+  w_owner_t        w_owners_q [  $];
+  logic            aw_held_q;
+  logic            aw_offered;
+  range_t          ar_range;
+  range_t          aw_range;
+  logic            ar_clash;
+  logic            aw_clash;
+  logic            r_known;
+  logic            r_last_ok;
+  logic            b_known;
+  logic            w_owed;
+  logic            w_last_ok;
+  logic            b_after_w;
+  logic            idle_ok;
+  int              w_done_q   [IDS];
 
   // Bytes a transaction uses: a whole line or node, or the 8 bytes of one
   // line's MAC, which the strobes or the command's address bit 3 pick.
@@ -236,12 +252,23 @@ module ade_mec_mem_chk
     r_last_ok = mem_rlast == (r_beat_q[mem_rid] == int'(rd_len_q[mem_rid]));
     b_known   = wr_q[mem_bid].valid;
     b_after_w = w_done_q[mem_bid] > 0;
-    w_owed    = w_ids_q.size() != 0;
+    w_owed    = w_owners_q.size() != 0;
     w_last_ok = 1'b1;
-    if (w_owed) w_last_ok = mem_wlast == (w_beat_q == int'(wr_len_q[w_ids_q[0]]));
+    if (w_owed) w_last_ok = mem_wlast == (w_beat_q == int'(w_owners_q[0].len));
     idle_ok = 1'b1;
     for (int id = 0; id < IDS; id++) begin
       if (rd_q[id].valid || wr_q[id].valid) idle_ok = 1'b0;
+    end
+  end
+
+  // An AW is owed its W beats from the first cycle it is offered
+  assign aw_offered = mem_awvalid && !aw_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+    end else begin
+      aw_held_q <= mem_awvalid && !mem_awready;
     end
   end
 
@@ -253,7 +280,7 @@ module ade_mec_mem_chk
         r_beat_q[id] <= 0;
         w_done_q[id] <= 0;
       end
-      w_ids_q.delete();
+      w_owners_q.delete();
       w_beat_q <= 0;
     end else begin
       if (ar_sent) begin
@@ -269,14 +296,15 @@ module ade_mec_mem_chk
         end
       end
       if (aw_sent) begin
-        wr_q[mem_awid]     <= aw_range;
-        wr_len_q[mem_awid] <= mem_awlen;
-        w_ids_q.push_back(mem_awid);
+        wr_q[mem_awid] <= aw_range;
+      end
+      if (aw_offered) begin
+        w_owners_q.push_back('{id: mem_awid, len: mem_awlen});
       end
       if (w_sent && w_owed) begin
         if (mem_wlast) begin
-          w_done_q[w_ids_q[0]] <= w_done_q[w_ids_q[0]] + 1;
-          void'(w_ids_q.pop_front());
+          w_done_q[w_owners_q[0].id] <= w_done_q[w_owners_q[0].id] + 1;
+          void'(w_owners_q.pop_front());
           w_beat_q <= 0;
         end else begin
           w_beat_q <= w_beat_q + 1;
@@ -323,9 +351,23 @@ module ade_mec_mem_chk
   a_aw_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) aw_sent |-> !wr_q[mem_awid].valid);
 
-  // W beats follow their AWs in order, with WLAST on the burst's last beat
+  // W beats follow their AWs in offer order, with WLAST on the burst's last
+  // beat
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) mem_wvalid |-> w_owed && w_last_ok);
+
+  // An offered AW owes W beats whether or not AWREADY has been seen. Its
+  // entry is in the W order W_ORDER_CYCLES after the first offer, and a beat
+  // whose data is there is valid in the next cycle.
+  a_w_no_aw_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_offered |-> ##W_ORDER_CYCLES order_valid);
+
+  a_w_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_valid && w_source_valid && !mem_wvalid |=> mem_wvalid);
+
+  c_w_before_awready :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_awvalid && !mem_awready && mem_wvalid);
 
   // The memory answers only what was asked, B after the last W beat
   a_r_known :
