@@ -73,8 +73,8 @@ ade_lz4d    ade_lz4d_parse      payload fetch and LZ4 sequence parser
 \           ade_lz4d_out        open output queue and completion
 ==========  ==================  ==============================================
 
-The common library (rtl/common) holds the RAM wrappers ade_ram_1r1w and
-ade_ram_1rw, the FIFO ade_fifo, the skid buffer ade_skid, the reset
+The common library (rtl/common) holds the RAM wrapper ade_ram_1r1w, the FIFO
+ade_fifo, the skid buffer ade_skid, the reset
 synchronizer ade_rst_sync, the slot sweep and zeroize clear sequencer
 ade_slot_clear shared by the AES core and the GHASH unit, the macro
 simulation models and the checker bound into ade_fifo and ade_skid. The AES
@@ -299,9 +299,10 @@ content, key size and open-path load.
 7 Memories
 ==========
 
-The RAM wrappers keep an array of up to 4,096 bits in flops. Above that,
-ade_ram_1r1w tiles fakeregfile macros (64x64 or 32x46) and ade_ram_1rw
-tiles fakeram7 macros (256x256, 128x64, 256x32 or 2048x39). Each wrapper
+The RAM wrapper ade_ram_1r1w keeps an array of up to 4,096 bits in flops.
+Above that, it tiles fakeregfile macros (64x64 or 32x46), and the open
+buffer's own wrapper ade_obuf_ram tiles fakeram7 macros (256x256, 128x64,
+256x32 or 2048x39). Each wrapper
 picks the shape whose tiling has the smallest total LEF area and takes the
 larger tile on a tie. Unused width is padded, and unused rows of the read
 select return zero. An ade_fifo above 4,096 bits keeps its storage in an
@@ -335,9 +336,8 @@ not used, because its signal pins sit closer to its M4 power rails than the
 M4 end-of-line spacing, and the router left violations around every one of
 them. The job queues, completion
 queue, context table, segment and fetch queues and every other FIFO are
-flops. The open buffer is the only one-port memory. It has its own
-wrapper, ade_obuf_ram, with the tiling of ade_ram_1rw, because its
-post-reset clear writes every tile at once. Its writer, its zero
+flops. The open buffer is the only one-port memory. Its wrapper writes
+every tile at once in the post-reset clear. Its writer, its zero
 sweep and the decompressor's reads never own one buffer at the same time, so
 the port has no arbiter.
 

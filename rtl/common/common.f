@@ -8,7 +8,6 @@ ade_skid.sv
 ade_axil_port.sv
 ade_cplq.sv
 ade_ram_1r1w.sv
-ade_ram_1rw.sv
 ade_fifo.sv
 ade_slot_clear.sv
 ade_aes_sbox.sv

@@ -23,7 +23,8 @@ module ade_obuf_ram #(
   // Macro shapes
   // ==========================================================================
 
-  // The same shapes and choice as ade_ram_1rw, so the tiles keep its names
+  // Areas are the LEF outlines in units of 0.01 um2. The cheapest tiling wins,
+  // and the larger tile wins a tie.
   localparam int FLOP_BITS_MAX = 4096;
   localparam int SHAPE_COUNT = 4;
 
