@@ -99,12 +99,18 @@ reading the design, and are not fixed. Each has its reason.
        checker asserts the same timing in every simulation, and
        ``open_status_short`` measures it from the ports.
    * - Layout at reduced size only
-     - Every unit passes layout alone at the min build in one call of
-       ``make pnr``, and the open buffer and the compressor also pass at the
+     - Every unit passes layout alone at the min build, each by ``make pnr
+       UNIT=...``, and the open buffer and the compressor also pass at the
        default build (``make pnr-default``, doc/physical.rst). The other five
        units at the default build and the whole block at either build were
        not laid out. The 1R1W memories of the default build take about 47 %
        more macro area with the two smaller register files.
+   * - Paths between units
+     - Each unit is laid out alone against port delays that compose (a
+       minimum input delay of zero against a minimum output delay of zero),
+       but no path from one unit to another is timed, because the top is
+       not laid out. The wires between units are taken to fit in the
+       416.6 ps maximum port delays.
    * - Port timing reference
      - Port delays count from the clock pin of the first register that the
        timer lists. In one layout of ade_lz4c the clock tree reported an
@@ -114,8 +120,8 @@ reading the design, and are not fixed. Each has its reason.
    * - Compressor clock skew
      - The clock tree step of ade_lz4c reports a setup skew of 235 ps at the
        slow corner (the 50 ps uncertainty included) from an emitter flop to
-       a macro clock pin, and the unit takes the most hold buffers (10,275).
-       The cause has not been looked into.
+       a macro clock pin, and the unit takes 11,013 hold buffers at the min
+       build. The cause has not been looked into.
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate (the whole top
        +65 ps for release 1.0), but the netlist as written has negative slack
@@ -173,8 +179,7 @@ reading the design, and are not fixed. Each has its reason.
        clears all plaintext that did not pass its verdict, because a sweep
        of the whole buffer would hold it for MAX_REC_BYTES / 16 cycles after
        every failure. It sets no bound on the sweep, so the tests check the
-       buffer before its next allocation and measure no sweep time. The last word written
-       also stays in the write register of ade_obuf_wr, which is not read.
+       buffer before its next allocation and measure no sweep time.
    * - Combinational job_ready
      - ``job_ready`` depends on ``job_op`` through a two-way multiplexer, so
        the job port has a path from an input to an output.
@@ -290,14 +295,14 @@ following table.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
        4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps, ade_dfl_copy
-       by 10.2 ps and ade_dfl_tree by 29.0 ps, short of an aim of 50 ps.
+       by 34.6 ps and ade_dfl_tree by 29.0 ps, short of an aim of 50 ps.
        Synthesis trades spare time for area, and by its own guess builds of
        the matcher and the copy engine for speed would leave about 870 ps and
        1,120 ps. The worst estimated paths run from the parse's continuation
        ring to a history bank read enable and from the copy engine's token
        queue to its accepted byte count. After layout at the min build the
-       worst setup slack at the slow corner is +265.8 ps in ade_dfl_match and
-       +598.0 ps in ade_dfl_copy (``make pnr BLOCK=dfl``).
+       worst setup slack at the slow corner is +237.5 ps in ade_dfl_match and
+       +510.0 ps in ade_dfl_copy (``make pnr UNIT=...``).
    * - Literal-only blocks
      - A block that holds only literals and is sent dynamic takes a cycle
        per four literals in the encoder, so 64 KiB of such data compresses at

@@ -66,10 +66,16 @@ Clock period (clk)          2,083     480 MHz
 Setup uncertainty           50
 Hold uncertainty            20        Same edge, so no cycle jitter
 Input delay, maximum        416.6     A fifth of the period
-Input delay, minimum        104.15    A twentieth of the period
+Input delay, minimum        0         What the driving unit's output is held to
 Output delay, maximum       416.6     A fifth of the period
 Output delay, minimum       0
 ==========================  ========  ==================================================
+
+Because the units are laid out alone, the minimum delays must compose
+between them. An output is held only to change no earlier than the clock
+edge, so every input is taken as changing from the edge on, and the hold
+repair of a receiving unit counts on no delay that the driving unit does not
+keep. The wires between units add to the hold margin of such a path.
 
 The port delays count from the clock pin of one register of the unit
 (``-reference_pin``), because the logic on the other side of each port is
@@ -111,13 +117,13 @@ extracted parasitics. Every total negative slack is zero.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_ctl     16,714       0     2,342   17,190    0     250.5     74.7     928.5     24.1  pass, 35 s
-ade_obuf    12,571       4     3,315   13,205    0     794.2     70.0   1,226.4     21.2  pass, 42 s
-ade_ghash   53,121       0     6,740   53,668    0     900.4     60.0   1,062.7     23.1  pass, 116 s
-ade_pack    40,606       8     6,713   41,723    0     203.6     48.5     718.3     21.8  pass, 166 s
-ade_lz4d    63,378       0     8,538   63,456    0     186.6     74.1   1,003.4     23.9  pass, 77 s
-ade_lz4c   108,057      48    19,578  110,266    0     322.3     64.5   1,037.9     21.0  pass, 343 s
-ade_aes    178,403       0    21,667  178,324    0     593.5     43.4     945.4     15.7  pass, 127 s
+ade_ctl     18,418       0     2,492   18,894    0     204.7     69.9     936.1     22.3  pass, 48 s
+ade_obuf    13,623       4     3,442   14,259    0     690.9     57.1   1,218.6     16.4  pass, 15 s
+ade_ghash   54,110       0     6,815   54,657    0     776.2     68.9   1,026.1     21.8  pass, 118 s
+ade_pack    43,722       8     6,989   44,870    0     157.5     43.3     718.7     20.2  pass, 27 s
+ade_lz4d    64,410       0     8,642   64,486    0     159.6     70.2     995.8     23.9  pass, 80 s
+ade_lz4c   108,976      48    19,653  111,180    0     327.2     46.0     996.4     21.4  pass, 206 s
+ade_aes    179,835       0    21,785  179,756    0     588.8     46.9     947.6     16.9  pass, 154 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset recovery and removal slacks of each unit are listed in the
@@ -127,28 +133,25 @@ to an asynchronous pin of a register.
 =========  ===========  ==========  ===========  ==========
 Unit       WC recovery  WC removal  BC recovery  BC removal
 =========  ===========  ==========  ===========  ==========
-ade_ctl        1,151.4       118.9      1,397.1       100.8
-ade_obuf       1,163.2       169.0      1,387.7       127.2
-ade_ghash      1,064.8       151.1      1,345.6       117.9
-ade_pack       1,242.8        90.8      1,434.4        83.1
-ade_lz4d       1,292.8       104.7      1,454.1        90.4
-ade_lz4c         788.9        65.1      1,216.6        61.9
-ade_aes          840.3        75.8      1,220.5        84.1
+ade_ctl        1,149.4        75.3      1,393.9        22.3
+ade_obuf       1,196.1        76.3      1,415.0        25.2
+ade_ghash      1,069.8        70.8      1,352.3        23.2
+ade_pack       1,270.6       104.6      1,448.6        39.8
+ade_lz4d       1,184.7        70.2      1,414.1        26.7
+ade_lz4c         879.5        93.8      1,261.8        33.4
+ade_aes          848.6        77.9      1,190.7        36.3
 =========  ===========  ==========  ===========  ==========
 
-Every figure of both tables was measured by one call of ``make pnr
-BLOCK=cte``, with the settings of section 2, three units at a time and one
-thread for each tool (``PNR_JOBS=3``, ``PNR_THREADS=1``). In that RTL
-``ade_ctl`` uses the shared register port and completion queue
-(``rtl/common/ade_axil_port.sv``, ``rtl/common/ade_cplq.sv``), and the
-S-box, MixColumns and GHASH multiplier lie in ``rtl/common``. The seven
-units took 48 minutes and the call 52 minutes with the gate-level checks of
-section 5, on a machine shared with other runs. All seven units pass. The
-time of each equivalence check is the wall time that the checker reports.
-
-Only the ``ade_ctl`` row differs from release 1.0, where the unit had
-16,540 cells and a worst setup slack of 314.7 ps at the slow corner. The
-other six rows are the same as in release 1.0 to the last digit.
+Every figure of both tables was measured by ``make pnr UNIT=...`` for each
+unit, on the present RTL and with the settings and constraints of section 2.
+``ade_ctl``, ``ade_lz4c``, ``ade_aes`` and ``ade_ghash`` ran four at a time
+beside the DEFLATE units with one thread for each tool (``PNR_THREADS=1``),
+and ``ade_obuf``, ``ade_lz4d`` and ``ade_pack`` ran with two threads, each
+on the first revision that held its own RTL as it is now. The gate-level
+checks of section 5 ran once all seven were in place. Every unit is routed
+with no unrouted net and no violation, no slack is negative at either
+corner and every equivalence check passes, so all seven units pass. The time
+of each equivalence check is the wall time that the checker reports.
 
 3.1 Pin Access of fakeregfile_128x64
 ------------------------------------
@@ -170,32 +173,22 @@ min build every macro of ``ade_lz4c`` is then a ``fakeregfile_32x46``.
 
 The cells after synthesis and the hold buffers that repair inserted, summed
 over the repair after the clock tree and the one after global routing, are
-listed in the following table. The figures before were measured with the
-earlier constraints, in which the 50 ps uncertainty applied to
-hold as well as setup, the minimum input delay (104 ps) was timed against an
-ideal clock while the registers saw the insertion delay of the tree, and a
-second hold repair after the clock tree raised the buffer budget to 60 %.
+listed in the following table.
 
-=========  ===============  ============  ============
-Unit       After synthesis  Hold, before  Hold, now
-=========  ===============  ============  ============
-ade_ctl             13,675         8,090           909
-ade_obuf             9,910         7,063           920
-ade_ghash           46,414         8,997           857
-ade_pack            33,242        31,262         4,484
-ade_lz4d            56,422        23,673         3,486
-ade_lz4c            88,110    not listed        10,275
-ade_aes            157,568        53,345         9,660
-=========  ===============  ============  ============
+=========  ===============  ============  ==========
+Unit       After synthesis  Hold buffers  Hold share
+=========  ===============  ============  ==========
+ade_ctl             13,675         2,652      19.4 %
+ade_obuf             9,579         2,288      23.9 %
+ade_ghash           46,414         1,790       3.9 %
+ade_pack            33,450         7,422      22.2 %
+ade_lz4d            56,893         4,071       7.2 %
+ade_lz4c            88,110        11,013      12.5 %
+ade_aes            157,568        11,089       7.0 %
+=========  ===============  ============  ==========
 
-Hold buffers now add 1.8 % to 13.5 % to the cells of each unit, and the
-second repair is no longer used. Before the repair after the clock tree, the
-worst hold slack of each unit lay between -9.9 ps (``ade_lz4c``, at a
-macro data pin) and +9.4 ps (``ade_lz4d``), so nearly all of the buffers
-that remain close the 25 ps hold margin of section 2. The figures of the
-last column come from the ``make pnr`` call of section 3. The ``ade_ctl``
-row before is that of its release 1.0 RTL, with 13,548 cells after
-synthesis.
+The share is the hold buffers over the cells after synthesis. The figures
+come from the runs of section 3.
 
 4 Unknown Values in the Equivalence Check
 =========================================
@@ -213,9 +206,9 @@ Without the option the check requires the netlist to match for every value
 that each x could take, which is stronger. ``tools/pnr.sh`` runs this free
 form whenever the list names no x, which is the case for ``ade_pack``. The
 reference of every other unit names an x, and each was also checked in the
-free form on the routed netlist of the release call of section 3, from the
-job file of that call with only that setting changed. The results are listed
-in the following table.
+free form on the routed netlist of section 3, from the job file of its run
+with only that setting changed. The results are listed in the following
+table.
 
 =========  ===============  ==========  =========
 Unit       Origin of the x  Don't-care  Free x
@@ -229,10 +222,10 @@ ade_lz4c   Default arms     pass        pass
 ade_aes    Default arms     pass        pass
 =========  ===============  ==========  =========
 
-The ``ade_ctl`` row comes from the routed netlist of the ``make pnr
-BLOCK=cte`` call of section 3, in the same way, and the free form passed in
-34 s. In ``ade_lz4d`` every default arm sits behind a multiplexer whose
-select implies one of its branches, so none of these values is reached.
+In the free form the checks took 16 s (``ade_obuf``) to 135 s
+(``ade_lz4c``). In ``ade_lz4d`` every default arm sits behind a multiplexer
+whose select implies one of its branches, so none of these values is
+reached.
 
 The reference of ``ade_pack`` is free of x for three reasons. A flop FIFO
 (``rtl/common/ade_fifo.sv``) whose depth is not a power of two reads zero at
@@ -257,8 +250,8 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (406,532 cells with
-macros, 73,159 of them registers) and simulated without delays, with the
+The top level is synthesized whole from the min build (404,843 cells with
+macros, 73,192 of them registers) and simulated without delays, with the
 cell models of the PDK and the macro models of ``rtl/common/macros``. The
 results are listed in the following table.
 
@@ -274,9 +267,10 @@ The reset check starts every register and macro word as unknown, holds
 ``valid`` and ``ready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq``) to
 be known in each of the 64 cycles after release. The same testbench without
 the reset sees all 12 unknown, so the check does not pass by default. Both
-checks ran in the ``make pnr BLOCK=cte`` call of section 3. In the test the
-netlist took 15 packets in 1,649 cycles and gave 15 completions (14 OK and
-one LENGTH), and the testbench found no error.
+checks ran on the present RTL by ``tools/pnr_gate.sh``, the recipe that
+``make pnr`` calls after the units. In the test the netlist took 15 packets
+in 1,641 cycles and gave 15 completions (14 OK and one LENGTH), and the
+testbench found no error.
 
 6 Default Build
 ===============
@@ -309,8 +303,8 @@ Every signal net is routed.
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_obuf    13,579      32    13,277   14,972    0     699.1     56.6   1,218.3     18.9  pass, 15 s
-ade_lz4c    87,889     356    59,122  103,712    0     132.8     56.3   1,001.9     13.8  pass, 80 s
+ade_obuf    15,205      32    13,450   16,524    0     706.4     59.2   1,204.3     21.4  pass, 25 s
+ade_lz4c    89,410     356    59,211  105,253    0     175.5     55.0   1,015.8     17.9  pass, 454 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks, the size after synthesis (macros included), the hold
@@ -320,37 +314,21 @@ um.
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 Unit       WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
-ade_obuf       1,241.1       163.4      1,426.8       116.1           10,719           758  184 x 184
-ade_lz4c         758.2       241.7      1,198.4       158.5           53,262         2,786  380 x 380
+ade_obuf         964.0       104.3      1,288.4        45.1           10,448         2,403  185 x 185
+ade_lz4c         556.4       298.5      1,102.2       128.2           53,262         3,782  380 x 380
 =========  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure was measured by one call of ``make pnr-default BLOCK=cte`` on
-the RTL of section 3, with the constraints of section 2.1 and three threads
-for each tool (``PNR_THREADS=3``). The call took 17 minutes with synthesis
-and the equivalence checks, and both units pass. The figures are the same as
-those of release 1.0, where ``ade_lz4c`` was run again alone after the
-compressor's intake began to clear the IV of a zeroized context. A first
-call with the earlier constraints of section 3.2 also passed, with 10,706
-and 28,966 hold buffers.
+Every figure was measured by ``make pnr-default UNIT=...`` for each unit, on
+the RTL of section 3 and with the constraints of section 2.1, ``ade_lz4c``
+with one thread for each tool beside the other layouts of section 3 and
+``ade_obuf`` with two. Both units pass.
 
 As at the min build, the reference of each unit names an x from default
 arms, so the target checks it with x as a don't-care (section 4). The
-stronger form with free x was also run on the routed netlists of the same
-call, from its job files with only that setting changed, and proved
-``ade_obuf`` equal in 13 s and ``ade_lz4c`` in 113 s.
+default-build netlists were not checked again in the free form.
 
 6.1 Timing of the Compressor
 ----------------------------
-
-In the first call, with the earlier constraints, the worst setup path of
-``ade_lz4c`` at the slow corner (120.6 ps) ran from the held job
-(``u_seal_in.held_job_q``) through the input ready to the enable of the beat
-register (``u_seal_in.beat_data_q``) and passed 36 hold buffers. A timing run
-on that routed netlist at the slow corner found each of them on the worst
-hold path of an input port (``seal_in_tdata`` or ``ctl_all_seal_slot``) whose
-nets the register path shares. With the port hold model of section 2.1 the
-unit takes 2,786 hold buffers instead of 28,966, and its worst setup slack is
-132.8 ps. The paths of the release run were not traced in the same way.
 
 On the revision before the intake IV change, ``make synth UNIT=ade_lz4c``
 gave a layout estimate of +6.2 ps and a worst slack of -1,953 ps for the
@@ -360,7 +338,8 @@ inverter drives 35 loads without buffers at a slew of about 2.5 ns, and end
 at its cost register (``u_emit.cost_q``). The tightest paths of the estimate
 run from the window register of the hash (``u_hash.hold_data_q``) into its
 multipliers. Buffering in layout closes all of them with the margin of the
-table above, so the RTL was not changed for them.
+table above, so the RTL was not changed for them. The paths of the present
+layouts were not traced.
 
 7 Not Run
 =========
@@ -402,13 +381,13 @@ the sum of their checks by parts (section 8.2).
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit             Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_dfl_ctl     17,132       0     2,423   17,282    0     438.6     77.4   1,099.9     24.7  pass, 30 s
-ade_dfl_match   34,907      24    10,448   37,280    0     265.8     69.5     971.8     21.0  pass, 64 s
-ade_dfl_blk     69,939      50    16,227   74,491    0     767.6     54.6     953.7     23.7  pass, 68 s
-ade_dfl_tree    94,369       0    13,286   98,766    0     383.9     70.3   1,139.4     24.0  pass
-ade_dfl_enc    158,382       0    21,614  157,831    0     817.7     62.2   1,241.2     20.1  pass, 1,928 s
-ade_dfl_dec    122,739       0    17,991  122,011    0     522.7     59.9   1,173.9     24.4  pass, 797 s
-ade_dfl_copy     9,175       8     3,090    9,734    0     598.0     67.5   1,291.5     24.3  pass, 12 s
+ade_dfl_ctl     17,874       0     2,488   18,024    0     468.8     67.9   1,084.1     21.1  pass, 71 s
+ade_dfl_match   35,085      24    10,461   37,456    0     237.5     61.7     955.4     19.3  pass, 242 s
+ade_dfl_blk     70,364      50    16,301   75,409    0     740.5     42.8     964.4     23.6  pass, 227 s
+ade_dfl_tree    94,490       0    13,297   98,887    0     384.8     73.1   1,120.4     24.2  pass, 265 s
+ade_dfl_enc    157,620       0    21,698  157,069    0     664.8     58.8   1,162.1     16.4  pass, 2,268 s
+ade_dfl_dec    121,922       0    17,977  121,754    0     545.4     60.5   1,150.8     22.3  pass, 1,221 s
+ade_dfl_copy     9,403       8     3,108    9,952    0     510.0     71.8   1,283.5     17.8  pass, 23 s
 =============  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks in ps, the cells after synthesis (macros included), the hold
@@ -418,36 +397,24 @@ following table.
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
-ade_dfl_ctl        1,288.6       138.8      1,471.5       105.7           14,620         1,216  78 x 78
-ade_dfl_match      1,093.6       104.1      1,364.6        94.9           27,709         3,040  161 x 161
-ade_dfl_blk          862.7       123.9      1,208.0       109.0           57,377           120  200 x 200
-ade_dfl_tree         678.4       169.2      1,160.7       122.8           85,222           553  181 x 181
-ade_dfl_enc        1,248.4        62.2      1,447.2        68.2          142,661         7,643  229 x 229
-ade_dfl_dec        1,011.5       213.9      1,329.0       140.2          113,783           582  211 x 211
-ade_dfl_copy       1,279.6        67.5      1,448.5        73.6            7,549           482  90 x 90
+ade_dfl_ctl        1,221.7        97.0      1,422.7        33.0           14,620         1,977  78 x 78
+ade_dfl_match        867.1        79.9      1,253.7        34.1           27,709         3,330  161 x 161
+ade_dfl_blk          807.1        82.1      1,169.9        28.5           57,377         1,126  200 x 200
+ade_dfl_tree         662.2       108.1      1,147.5        41.5           85,222           674  181 x 181
+ade_dfl_enc        1,123.0       101.2      1,383.4        31.5          142,661         8,587  229 x 229
+ade_dfl_dec        1,025.8        94.3      1,336.4        35.5          113,793           957  211 x 211
+ade_dfl_copy       1,198.1        71.8      1,417.0        25.6            7,560           662  90 x 90
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
-Every figure of both tables except those of ``ade_dfl_tree`` was measured
-by one call of ``make pnr BLOCK=dfl``, three units at a time and one thread for each tool
-(``PNR_JOBS=3``, ``PNR_THREADS=1``), on a machine shared with other runs.
-The seven units took 33 minutes and the call 37 minutes with the gate-level
-checks of section 8.4. Every unit is routed with
-no unrouted net and no violation, no slack is negative at either corner and
-every equivalence check passes, so all seven units pass, and so does the
-call. The tree builder changed after that call, and the figures of
-``ade_dfl_tree`` come from ``make pnr BLOCK=dfl UNIT=ade_dfl_tree`` on its
-current RTL, with four threads, which took 23 minutes and passed in the
-same terms.
-
-The rows of ``ade_dfl_ctl``, ``ade_dfl_match``, ``ade_dfl_blk`` and
-``ade_dfl_copy`` are the same as in release 1.0.
-``ade_dfl_enc`` and ``ade_dfl_dec`` are now synthesized with the borders of
-their parts kept (section 8.2), so nothing is optimized across them. The
-decoder grows from 108,244 to 113,783 cells after synthesis, while its hold
-buffers fall from 10,991 to 582 and its worst setup slack at the slow corner
-from 574.0 ps to 522.7 ps. The encoder falls from 145,520 to 142,661 cells
-after synthesis and from 7,806 to 7,643 hold buffers, and its worst setup
-slack at the slow corner rises from 801.6 ps to 817.7 ps.
+Every figure of both tables was measured by ``make pnr UNIT=...`` for each
+unit, on the present RTL and with the constraints of section 2.1, beside
+the layouts of section 3 with one thread for each tool. ``ade_dfl_dec`` and
+``ade_dfl_copy`` ran on the first revision that held their present RTL.
+Every unit is routed with no unrouted net and no violation, no slack is
+negative at either corner and every equivalence check passes, so all seven
+units pass. ``ade_dfl_enc`` and ``ade_dfl_dec`` are synthesized with the
+borders of their parts kept (section 8.2), so nothing is optimized across
+them.
 
 8.2 Equivalence by Parts
 ------------------------
@@ -472,27 +439,27 @@ check:
 
 The first two run beside the layout. Each check has a budget of 3,600 s,
 and the unit passes only when all of them pass. ``tools/README.rst``
-describes the steps. The checks of the call of section 8.1 are listed in the
+describes the steps. The checks of the runs of section 8.1 are listed in the
 following table, with the cells of each module after synthesis, the form in
 which x of the reference is taken (section 8.3) and the wall time in s.
 
 =============  ==================================  =======  ==========  ======  ======
 Unit           Check                                 Cells  x           Result  Time s
 =============  ==================================  =======  ==========  ======  ======
-ade_dfl_enc    Top, parts as black boxes            11,903  Don't-care  pass        14
-ade_dfl_enc    ``ade_dfl_enc_gen``                   3,455  Don't-care  pass         2
-ade_dfl_enc    ``ade_dfl_enc_sym``                 124,230  Free        pass     1,889
-ade_dfl_enc    ``ade_dfl_enc_pack``                  3,073  Don't-care  pass         5
-ade_dfl_enc    Routed against synthesized                   Free        pass        18
+ade_dfl_enc    Top, parts as black boxes            11,903  Don't-care  pass         5
+ade_dfl_enc    ``ade_dfl_enc_gen``                   3,455  Don't-care  pass         6
+ade_dfl_enc    ``ade_dfl_enc_sym``                 124,230  Free        pass     2,230
+ade_dfl_enc    ``ade_dfl_enc_pack``                  3,073  Don't-care  pass         1
+ade_dfl_enc    Routed against synthesized                   Free        pass        26
 ade_dfl_dec    Top, parts as black boxes                 2  Free        pass         4
 ade_dfl_dec    ``ade_dfl_dec_in``                      785  Free        pass         3
-ade_dfl_dec    ``ade_dfl_dec_loop``                 90,585  Don't-care  pass       740
-ade_dfl_dec    ``ade_dfl_dec_build``, literals      11,143  Free        pass         8
-ade_dfl_dec    ``ade_dfl_dec_build``, distances      5,598  Free        pass         5
-ade_dfl_dec    ``ade_dfl_dec_tok``                   2,464  Free        pass         5
-ade_dfl_dec    ``ade_dfl_dec_lens``                  2,308  Free        pass        13
-ade_dfl_dec    ``ade_dfl_dec_seq``                     898  Free        pass         3
-ade_dfl_dec    Routed against synthesized                   Free        pass        16
+ade_dfl_dec    ``ade_dfl_dec_loop``                 90,585  Don't-care  pass     1,133
+ade_dfl_dec    ``ade_dfl_dec_build``, literals      11,143  Free        pass        15
+ade_dfl_dec    ``ade_dfl_dec_build``, distances      5,598  Free        pass         8
+ade_dfl_dec    ``ade_dfl_dec_tok``                   2,474  Free        pass         4
+ade_dfl_dec    ``ade_dfl_dec_lens``                  2,308  Free        pass        32
+ade_dfl_dec    ``ade_dfl_dec_seq``                     898  Free        pass         5
+ade_dfl_dec    Routed against synthesized                   Free        pass        17
 =============  ==================================  =======  ==========  ======  ======
 
 The top of the encoder holds the FIFOs between its parts, and that of the
@@ -541,15 +508,15 @@ ade_dfl_copy   None                  not run     pass
 
 For ``ade_dfl_enc`` and ``ade_dfl_dec`` the columns give the result of all
 their checks by parts, each in that form. The checks that ``make pnr``
-already runs with free x needed no second run. In the free form the symbol loop of
-the decoder was proved in 429 s, and the top, the operation generator and
-the bit packer of the encoder in 10 s together.
+already runs with free x needed no second run. In the free form the symbol
+loop of the decoder was proved in 386 s, and the top, the operation generator
+and the bit packer of the encoder in 11 s together.
 
 8.4 Gate-Level Checks
 ---------------------
 
-The DEFLATE top is synthesized whole from the min build (433,389 cells
-with macros, 94,530 of them registers) and simulated without delays, as in
+The DEFLATE top is synthesized whole from the min build (433,565 cells
+with macros, 94,531 of them registers) and simulated without delays, as in
 section 5. The results are listed in the following table.
 
 ======================================  ==========================================  ========
@@ -572,11 +539,9 @@ then requires the 11 control outputs (every ``valid`` and ``ready``,
 64 cycles after release. With ``rst_n`` unknown for one cycle and then high,
 the same testbench saw the outputs unknown in all 64 cycles.
 
-Both checks ran in the call of section 8.1, and the top synthesized there
-had the same size as in release 1.0. They took 4 minutes of the call. After
-the tree builder changed, both ran again on the current RTL
-(``tools/pnr_gate.sh``, the recipe that ``make pnr`` calls), in 9 minutes,
-and passed. In that run ``dfl_param_roundtrip`` took 23,645 cycles.
+Both checks ran on the present RTL by ``tools/pnr_gate.sh``, the recipe that
+``make pnr`` calls after the units, once the units of section 8.1 were laid
+out.
 
 8.5 Default Build
 -----------------
@@ -608,9 +573,9 @@ Every signal net is routed.
 =============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 Unit            Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup  BC hold  Equivalence
 =============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
-ade_dfl_match  94,073     192    57,218  105,678    0     204.6     48.7     939.1     12.7  pass
-ade_dfl_blk    94,681     194    39,843  106,852    0     674.0     29.7     970.0     24.4  pass
-ade_dfl_copy   17,285      64    16,857   21,283    0     424.2     66.2   1,259.6     23.9  pass
+ade_dfl_match  92,819     192    57,092  103,985    0     152.2     42.8     904.8     17.2  pass
+ade_dfl_blk    95,573     194    39,911  107,693    0     519.4     35.3     918.0      7.6  pass
+ade_dfl_copy   17,041      64    16,852   21,045    0     547.1     69.6   1,296.5     22.2  pass
 =============  ======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
 
 The reset slacks in ps, the cells after synthesis (macros included), the hold
@@ -619,21 +584,17 @@ buffers and the die in um are listed in the following table.
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 Unit           WC recovery  WC removal  BC recovery  BC removal  After synthesis  Hold buffers  Die
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
-ade_dfl_match        498.3       279.5      1,071.9       178.0           60,824         6,056  374 x 374
-ade_dfl_blk          827.7       116.7      1,231.9       101.6           69,236           854  312 x 312
-ade_dfl_copy       1,352.8        66.2      1,482.4        76.0            9,744           350  206 x 206
+ade_dfl_match        420.2       141.8      1,031.7        55.5           60,824         6,337  374 x 374
+ade_dfl_blk          759.8       115.0      1,190.7        44.7           69,236         1,507  312 x 312
+ade_dfl_copy       1,030.7        71.5      1,323.7        22.2            9,758           584  206 x 206
 =============  ===========  ==========  ===========  ==========  ===============  ============  =========
 
 All three units pass. The references of ``ade_dfl_blk`` and
 ``ade_dfl_copy`` name no x, so both were checked with free x, and that of
 ``ade_dfl_match`` names x from default arms, so it was checked with x as a
-don't-care. The rows of ``ade_dfl_blk`` and ``ade_dfl_copy`` come from a
-run of ``tools/pnr.sh`` for each unit alone at the default build, which is
-the command that ``make pnr-default BLOCK=dfl UNIT=...`` runs, with one
-thread (``PNR_THREADS=1``), on the RTL of section 8.1. ``ade_dfl_blk`` took
-54 minutes and ``ade_dfl_copy`` 17 minutes. The row of ``ade_dfl_match``
-comes from ``make pnr-default BLOCK=dfl UNIT=ade_dfl_match`` with three
-threads on the same RTL, and took 8 minutes.
+don't-care. Every row comes from ``make pnr-default UNIT=...`` for each unit,
+on the RTL of section 8.1 and with one thread for each tool, beside the
+layouts of section 8.1.
 
 8.6 Not Run
 -----------
