@@ -532,4 +532,155 @@ TB_TEST(dfl_perf_inflate_stored) {
   measure(env, "decompress, stored blocks", ds::stored_stream(data), data, kStoredTarget);
 }
 
+// ============================================================================
+// A job queued behind one that fails on its last match
+// ============================================================================
+
+namespace {
+
+struct QueuedPair {
+  int failing = -1;
+  int next = -1;
+};
+
+// Both packets offered in every cycle, the second right after the first, and
+// both jobs offered at once, so the second is accepted while the first runs
+QueuedPair queue_pair(Env& env, const Bytes& failing, uint32_t out_max, const Bytes& next) {
+  env.in_valid_probability[kDecompress] = 1.0;
+  env.packet_gap_max = 0;
+  env.job_gap_max = 0;
+  QueuedPair pair;
+  pair.failing = env.decompress(failing, out_max);
+  pair.next = env.decompress(next, kOutMaxAll);
+  return pair;
+}
+
+void check_pair(Env& env, const QueuedPair& pair, int status, const Bytes& next_data, const std::string& name) {
+  const JobRecord& failing = env.job(pair.failing);
+  const JobRecord& next = env.job(pair.next);
+  if (failing.expect.status != status) {
+    env.fail("%s: test error, the model gives %s for the first job, not %s", name.c_str(),
+             dfl::status_name(failing.expect.status), dfl::status_name(status));
+  }
+  if (failing.cpl.status != status || failing.out != failing.expect.out) {
+    env.fail("%s: first job %s with %zu bytes, expected %s with the model's %zu bytes", name.c_str(),
+             dfl::status_name(failing.cpl.status), failing.out.size(), dfl::status_name(status),
+             failing.expect.out.size());
+  }
+  const uint32_t crc = static_cast<uint32_t>(crc32(0, next_data.data(), static_cast<uInt>(next_data.size())));
+  if (next.cpl.status != dfl::ST_OK || next.out != next_data || next.cpl.out_bytes != next_data.size() ||
+      next.cpl.crc != crc) {
+    env.fail("%s: queued job %s, %zu bytes sent, OUT_BYTES %u, CRC %08x; expected OK, %zu bytes, CRC %08x",
+             name.c_str(), dfl::status_name(next.cpl.status), next.out.size(), next.cpl.out_bytes, next.cpl.crc,
+             next_data.size(), crc);
+  }
+  std::printf("%s: first job of %u bytes, job_out_max %u, %s after %zu bytes (last beat in cycle %llu), "
+              "queued job of %u bytes accepted in cycle %llu, %s with %zu bytes\n",
+              name.c_str(), failing.job.in_len, failing.job.out_max, dfl::status_name(failing.cpl.status),
+              failing.out.size(),
+              static_cast<unsigned long long>(failing.last_out_cycle), next.job.in_len,
+              static_cast<unsigned long long>(next.accept_cycle), dfl::status_name(next.cpl.status),
+              next.out.size());
+  if (next.accept_cycle == 0 || next.accept_cycle >= failing.last_out_cycle) {
+    env.fail("%s: queued job accepted in cycle %llu, not before the first job's last beat in cycle %llu",
+             name.c_str(), static_cast<unsigned long long>(next.accept_cycle),
+             static_cast<unsigned long long>(failing.last_out_cycle));
+  }
+}
+
+}  // namespace
+
+// 4,000 bytes of 'a' under Z_RLE: one literal, matches of 258 at distance 1,
+// and a shorter last match that passes job_out_max
+TB_TEST(dfl_dec_queued_overrun) {
+  env.out_ready_probability[kDecompress] = 1.0;
+  const Bytes run = ds::zlib_deflate(Bytes(4000, 'a'), 6, Z_RLE);
+  const Bytes text = text_bytes(121, 1000);
+  const QueuedPair pair = queue_pair(env, run, 3990, ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY));
+  env.run_until_idle();
+  check_pair(env, pair, dfl::ST_OVERRUN, text, "rle_overrun");
+}
+
+// One literal, ten matches of 258 at distance 1, then a match at distance
+// 4,097, past the 2,581 bytes sent and past INF_WINDOW of the smallest build
+TB_TEST(dfl_dec_queued_distance) {
+  env.out_ready_probability[kDecompress] = 1.0;
+  std::vector<ds::Token> tokens = {ds::literal('a')};
+  for (int i = 0; i < 10; ++i) tokens.push_back(ds::match(258, 1));
+  tokens.push_back(ds::match(258, 4097));
+  const Bytes text = text_bytes(122, 1000);
+  const Bytes next = ds::zlib_deflate(text, 6, Z_DEFAULT_STRATEGY);
+  const QueuedPair fixed = queue_pair(env, ds::fixed_stream(tokens), kOutMaxAll, next);
+  env.run_until_idle();
+  check_pair(env, fixed, dfl::ST_DISTANCE, text, "fixed_distance");
+  const QueuedPair dynamic = queue_pair(env, ds::dynamic_stream(tokens), kOutMaxAll, next);
+  env.run_until_idle();
+  check_pair(env, dynamic, dfl::ST_DISTANCE, text, "dynamic_distance");
+}
+
+// Random pairs: the first job fails with OVERRUN or DISTANCE on its last
+// match, the second follows at once, and the output sees random backpressure.
+// The streams come from a generator of their own, so they do not change with
+// the design's timing, which draws on the harness generator.
+TB_TEST(dfl_dec_queued_random) {
+  const uint32_t window = std::min<uint32_t>(inf_window(env), 32768);
+  std::mt19937_64 rng(env.random());
+  const auto draw = [&rng](uint64_t range) { return rng() % range; };
+  const auto coin = [&rng] { return (rng() & 1) != 0; };
+  constexpr int kRounds = 24;
+  int wrong = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    env.out_ready_probability[kDecompress] = round % 4 == 0 ? 1.0 : 0.2 + 0.8 * draw(1000) / 1000.0;
+
+    // Prefix of literals and valid matches
+    const Bytes prefix = coin() ? text_bytes(draw(1000), 1 + draw(200)) : random_bytes(rng, 1 + draw(200));
+    std::vector<ds::Token> tokens = ds::literals(prefix);
+    uint32_t sent = static_cast<uint32_t>(prefix.size());
+    const int matches = static_cast<int>(draw(12));
+    for (int i = 0; i < matches; ++i) {
+      const int length = coin() ? 258 : 3 + static_cast<int>(draw(256));
+      const int distance = 1 + static_cast<int>(draw(std::min<uint32_t>(sent, 300)));
+      tokens.push_back(ds::match(length, distance));
+      sent += static_cast<uint32_t>(length);
+    }
+
+    // The failing match, always the last symbol of the stream
+    const bool overrun = coin();
+    const int length = coin() ? 258 : 3 + static_cast<int>(draw(256));
+    uint32_t out_max = kOutMaxAll;
+    int distance = 0;
+    if (overrun) {
+      distance = 1 + static_cast<int>(draw(std::min<uint32_t>(sent, 64)));
+      out_max = sent + static_cast<uint32_t>(draw(static_cast<uint32_t>(length)));
+    } else {
+      distance = static_cast<int>(sent + 1 + draw(window - sent));
+    }
+    tokens.push_back(ds::match(length, distance));
+    const Bytes failing = coin() ? ds::fixed_stream(tokens) : ds::dynamic_stream(tokens);
+
+    // The queued job: zlib text, or short-distance matches that would read
+    // the first job's bytes if its history leaked
+    Bytes data;
+    Bytes next;
+    if (draw(10) < 6) {
+      data = text_bytes(draw(1000), 100 + draw(3000));
+      next = ds::zlib_deflate(data, 6, Z_DEFAULT_STRATEGY);
+    } else {
+      const int prefix_len = 1 + static_cast<int>(draw(8));
+      const auto next_tokens = ds::match_tokens(rng(), prefix_len, 3 + static_cast<int>(draw(256)),
+                                                1 + static_cast<int>(draw(prefix_len)));
+      data = ds::expand(next_tokens);
+      next = coin() ? ds::fixed_stream(next_tokens) : ds::dynamic_stream(next_tokens);
+    }
+
+    const int errors = env.errors();
+    const QueuedPair pair = queue_pair(env, failing, out_max, next);
+    env.run_until_idle();
+    check_pair(env, pair, overrun ? dfl::ST_OVERRUN : dfl::ST_DISTANCE, data,
+               "round " + std::to_string(round));
+    if (env.errors() != errors) ++wrong;
+  }
+  std::printf("%d of %d pairs wrong\n", wrong, kRounds);
+}
+
 }  // namespace tb
