@@ -618,6 +618,12 @@ void Env::drive_inputs() {
 
   if (!axi_external) drive_axi();
   if (drive_hook) drive_hook();
+
+  // A memory that waits for WVALID sees the wvalid these inputs give
+  if (memory_.knobs.aw_waits_for_w) {
+    top_->eval();
+    top_->mem_awready = memory_.gate_awready(top_->mem_wvalid != 0);
+  }
 }
 
 void Env::drive_keys() {
@@ -1160,7 +1166,9 @@ void Env::start_zeroize(uint32_t data, uint64_t effect) {
   init_window_ = false;
   model_.reg_write(kRegCmd, data);
   zeroize_window_ = true;
-  memory_quiet_from_ = std::min(memory_quiet_from_, effect + 1);
+  // The memory port loads an address a cycle before it offers it, so one
+  // loaded in the effect cycle is still offered in the next
+  memory_quiet_from_ = std::min(memory_quiet_from_, effect + 2);
   std::fill(std::begin(key_loaded_), std::end(key_loaded_), false);
   image_.stop();
   process_order();

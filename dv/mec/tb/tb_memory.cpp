@@ -148,6 +148,7 @@ void MemorySlave::reset() {
   b_offered_ = nullptr;
   have_last_ = false;
   bready_seen_ = false;
+  awready_gated_ = false;
   r_wait_ = 0;
   responses_ = MemoryResponses{};
 }
@@ -269,7 +270,8 @@ void MemorySlave::settle_conflicts() {
       ++i;
       continue;
     }
-    if (later.cover_first <= earlier.cover_last && earlier.cover_first <= later.cover_last) {
+    if (!later.empty && !earlier.empty && later.cover_first <= earlier.cover_last &&
+        earlier.cover_first <= later.cover_last) {
       fail("cycle %llu: %s 0x%010llx (id 0x%02x) to bytes 0x%010llx-0x%010llx, which the outstanding %s of "
            "0x%010llx (id 0x%02x) covers",
            static_cast<unsigned long long>(conflict.cycle), later.write ? "write" : "read",
@@ -357,6 +359,11 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
   if (requests.arvalid && !(have_last_ && last_requests_.arvalid && !last_ar_taken_)) ar_offered_ = cycle;
   if (requests.awvalid && !(have_last_ && last_requests_.awvalid && !last_aw_taken_)) aw_offered_ = cycle;
 
+  if (awready_gated_ && responses_.awready && !requests.wvalid) {
+    fail("cycle %llu: test error, awready high without wvalid while AW waits for W", at);
+  }
+  if (awready_gated_ && requests.awvalid && !requests.wvalid) ++aw_held_for_w;
+
   const bool ar_fire = requests.arvalid && responses_.arready;
   const bool aw_fire = requests.awvalid && responses_.awready;
   const bool w_fire = requests.wvalid && responses_.wready;
@@ -396,7 +403,7 @@ void MemorySlave::sample(const MemoryRequests& requests, uint64_t cycle) {
     beat.data = requests.wdata;
     beat.strobe = requests.wstrb;
     beat.last = requests.wlast;
-    take_write_beat(beat, cycle);
+    take_write_beat(beat, cycle, requests);
   }
 
   last_requests_ = requests;
@@ -456,13 +463,20 @@ MemorySlave::Transaction* MemorySlave::accept(bool write, uint8_t id, uint64_t a
   return &transaction;
 }
 
-void MemorySlave::take_write_beat(const WBeat& beat, uint64_t cycle) {
+// A beat may be taken before its AW, but only while that AW is on offer, and
+// it waits here until the AW is taken
+void MemorySlave::take_write_beat(const WBeat& beat, uint64_t cycle, const MemoryRequests& requests) {
   ++write_beats;
   last_activity = cycle;
   early_beats_.push_back(beat);
   attach_beats(cycle);
-  if (!early_beats_.empty()) {
-    fail("cycle %llu: W beat sent before its AW", static_cast<unsigned long long>(cycle));
+  if (early_beats_.empty()) return;
+  if (!requests.awvalid) {
+    fail("cycle %llu: W beat taken with no AW offered or outstanding", static_cast<unsigned long long>(cycle));
+    early_beats_.clear();
+  } else if (early_beats_.size() > static_cast<size_t>(requests.awlen) + 1) {
+    fail("cycle %llu: %zu W beats taken ahead of the %d-beat AW on offer", static_cast<unsigned long long>(cycle),
+         early_beats_.size(), requests.awlen + 1);
     early_beats_.clear();
   }
 }
@@ -506,7 +520,7 @@ void MemorySlave::finish_write(Transaction& write, uint64_t cycle) {
   if (!write.exact) {
     const uint16_t strobe = write.strobes[0];
     if (strobe == 0) {
-      write.cover_last = write.cover_first;
+      write.empty = true;
     } else if (strobe == 0x00ff || strobe == 0xff00) {
       write.cover_first = base + (strobe == 0xff00 ? 8 : 0);
       write.cover_last = write.cover_first + 7;
@@ -604,7 +618,15 @@ const MemoryResponses& MemorySlave::drive(uint64_t cycle) {
   b_offered_ = answer;
 
   responses_ = next;
+  awready_gated_ = false;
   return responses_;
+}
+
+bool MemorySlave::gate_awready(bool wvalid) {
+  if (!knobs.aw_waits_for_w) return responses_.awready;
+  if (!wvalid) responses_.awready = false;
+  awready_gated_ = true;
+  return responses_.awready;
 }
 
 }  // namespace tb

@@ -110,6 +110,7 @@ struct MemoryKnobs {
   bool reorder = true;      // complete different IDs in any order
   bool interleave = true;   // interleave R beats of different IDs
   bool w_before_aw = true;  // wready may be high with no AW waiting for beats
+  bool aw_waits_for_w = false;  // awready only in a cycle in which wvalid is high
   int r_wait_limit = 64;    // cycles an offered R beat may wait for rready
 };
 
@@ -158,6 +159,9 @@ class MemorySlave {
   // then after it for the inputs of the next cycle
   void sample(const MemoryRequests& requests, uint64_t cycle);
   const MemoryResponses& drive(uint64_t cycle);
+  // The design's wvalid of the cycle drive() prepared, settled with its
+  // inputs. Returns awready, low without wvalid when aw_waits_for_w is set.
+  bool gate_awready(bool wvalid);
   const MemoryResponses& current() const { return responses_; }
 
   // Reset with the block: every transaction in flight is dropped
@@ -190,6 +194,7 @@ class MemorySlave {
   uint64_t reads_taken[4] = {};
   uint64_t writes_taken[4] = {};
   uint64_t last_activity = 0;
+  uint64_t aw_held_for_w = 0;  // cycles an AW waited because wvalid was low
   uint64_t unresolved_mac_pairs = 0;  // ordering pairs left undecided on MAC halves
 
  private:
@@ -209,6 +214,7 @@ class MemorySlave {
     uint64_t cover_first = 0;  // bytes written, or used by a read
     uint64_t cover_last = 0;
     bool exact = true;         // false while a MAC access's half is unknown
+    bool empty = false;        // a cut write whose strobes are all low
     uint64_t cycle = 0;
   };
   // Two transactions that may break the ordering rule once both halves are known
@@ -228,7 +234,7 @@ class MemorySlave {
   int jitter();
   Transaction* accept(bool write, uint8_t id, uint64_t address, uint8_t len, uint8_t size, uint8_t burst,
                       uint64_t cycle, uint64_t offered);
-  void take_write_beat(const WBeat& beat, uint64_t cycle);
+  void take_write_beat(const WBeat& beat, uint64_t cycle, const MemoryRequests& requests);
   void attach_beats(uint64_t cycle);
   void finish_write(Transaction& write, uint64_t cycle);
   bool check_request(const char* channel, uint8_t id, uint64_t address, uint8_t len, uint8_t size, uint8_t burst,
@@ -251,6 +257,7 @@ class MemorySlave {
   uint64_t ar_offered_ = 0;  // first cycle of the AR or AW on offer
   uint64_t aw_offered_ = 0;
   bool bready_seen_ = false;
+  bool awready_gated_ = false;  // this cycle's awready followed wvalid
   uint64_t r_wait_ = 0;
 
   std::vector<std::unique_ptr<Transaction>> transactions_;  // acceptance order
