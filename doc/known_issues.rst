@@ -274,8 +274,8 @@ following table.
        run. It passed once on the current design.
    * - Netlist slack before repair
      - ``make synth BLOCK=dfl`` meets 480 MHz in the layout estimate for
-       every unit and the top (+85.5 ps), but the netlist as written has
-       negative slack (the top -1,256.6 ps, ade_dfl_copy -1,027.3 ps,
+       every unit and the top (+33.6 ps), but the netlist as written has
+       negative slack (the top -1,217.8 ps, ade_dfl_copy -1,162.1 ps,
        ade_dfl_match -543.5 ps, ade_dfl_tree -74.9 ps) on high-fanout nets
        that synthesis leaves to layout buffering.
    * - Tree builder steps not proved equal
@@ -294,7 +294,7 @@ following table.
        the decoder unit bench and the seven moved mutant rows.
    * - Thin synthesis margins
      - ade_dfl_match meets the clock by 6.5 ps and its parse loop alone by
-       4.5 ps in the synthesis estimate, ade_dfl_ctl by 15.5 ps, ade_dfl_copy
+       4.5 ps in the synthesis estimate, ade_dfl_ctl by 11.1 ps, ade_dfl_copy
        by 34.6 ps and ade_dfl_tree by 29.0 ps, short of an aim of 50 ps.
        Synthesis trades spare time for area, and by its own guess builds of
        the matcher and the copy engine for speed would leave about 870 ps and
@@ -393,14 +393,12 @@ far are listed in the following table.
      - A walk looks up one level every two cycles, where the plan gives one
        level per cycle.
    * - Thin synthesis margins
-     - ``make synth BLOCK=mec`` was run once on the whole block at the slow
-       corner, on the RTL before the last fixes of the request unit (error
-       reports, MAC addresses, bursts in flight, command order). Every unit and the top meet 480 MHz on the estimate that the
-       target checks, but thinly for ade_mec_ctl (+0.1 ps), ade_mec_req
-       (+6.5 ps), ade_mec_tree (+6.6 ps) and the top (+17.8 ps). The
-       netlist as written misses in ade_mec_ctl (-90.8 ps), ade_mec_tree
-       (-13.6 ps) and the top (-246.4 ps). These paths were not yet
-       pipelined further.
+     - ``make synth BLOCK=mec`` on the present RTL at the slow corner meets
+       480 MHz in every unit and the top on the estimate that the target
+       checks, but thinly for ade_mec_ctl (+0.1 ps), ade_mec_req (+1.2 ps),
+       ade_mec_tree (+6.6 ps) and the top (+4.2 ps). The netlist as written
+       misses in ade_mec_ctl (-90.8 ps), ade_mec_tree (-13.6 ps) and the
+       top (-193.7 ps). These paths were not yet pipelined further.
    * - Register same-cycle case open
      - A zeroize acts on the ports from the cycle after its CMD write takes
        effect, because the control unit's zeroize output is registered. The
