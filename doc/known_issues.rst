@@ -131,8 +131,9 @@ reading the design, and are not fixed. Each has its reason.
        buffer close these paths, and the other units were not laid out at
        the default build.
    * - Decompressor timing margin
-     - ade_lz4d meets the clock by 33.3 ps in the layout estimate of
-       ``make synth UNIT=ade_lz4d``.
+     - ade_lz4d meets the clock by 40.8 ps in the layout estimate of
+       ``make synth UNIT=ade_lz4d``, and its worst path inside the whole top
+       by 35.5 ps.
    * - Unit size
      - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
        build (the context table is in reset flops), both above the size that

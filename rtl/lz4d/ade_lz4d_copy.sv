@@ -71,6 +71,8 @@ module ade_lz4d_copy
   logic [          3:0] fill_q;
   logic [REC_LEN_W-1:0] done_q;
   logic                 ended_q;
+  logic                 pend_q;
+  err_e                 pend_err_q;
 
   assign run = out_copy_room;
 
@@ -88,15 +90,16 @@ module ade_lz4d_copy
   logic [          3:0] far_used;
   logic [          1:0] pops;
   logic [REC_LEN_W-1:0] done_next;
-  logic                 end_seen;
-  logic [          1:0] end_pops;
+  logic                 end_hit;
   err_e                 end_err;
 
+  logic                 end_head;
   logic                 stop_valid;
   logic                 end_valid;
   logic                 data_valid;
   logic                 beat_complete;
   logic                 join_end;
+  logic                 pend_set;
   logic                 final_valid;
   logic                 plan_valid;
 
@@ -106,9 +109,10 @@ module ade_lz4d_copy
   assign head_valid[0] = segq_copy_head0_valid;
   assign head_valid[1] = segq_copy_head1_valid;
   assign head_valid[2] = segq_copy_head2_valid;
+  assign end_head      = head_valid[0] && (head[0].kind == SEG_END);
 
   assign stop_valid    = ctl_copy_stop && !ended_q;
-  assign end_valid     = !ended_q && !ctl_copy_stop && head_valid[0] && (head[0].kind == SEG_END);
+  assign end_valid     = !ended_q && !ctl_copy_stop && (pend_q || end_head);
 
   // Up to three segments fill the beat in order. Each later one starts only
   // when the one before it ends inside this beat.
@@ -117,23 +121,13 @@ module ade_lz4d_copy
     logic [REC_LEN_W-1:0] rem;
     logic [          3:0] limit;
 
-    open      = !ended_q && !ctl_copy_stop;
+    open      = !ended_q && !ctl_copy_stop && !pend_q;
     cursor    = fill_q;
     far_used  = '0;
     pops      = '0;
     done_next = done_q;
-    end_seen  = 1'b0;
-    end_pops  = 2'd1;
-    end_err   = head[0].err;
 
     for (int j = 0; j < SEGS; j++) begin
-      // End segment reached with every segment before it used up
-      if (open && head_valid[j] && (head[j].kind == SEG_END)) begin
-        end_seen = 1'b1;
-        end_pops = 2'(j + 1);
-        end_err  = head[j].err;
-      end
-
       take[j]       = '0;
       start[j]      = cursor;
       far_before[j] = far_used;
@@ -170,11 +164,29 @@ module ade_lz4d_copy
                          (base_q + POS_W'(LANES) < POS_W'(ctl_copy_len));
 
   // An end segment right behind the last data closes the beat in this cycle.
-  // A full beat short of L is still sent before an error beat.
-  assign join_end = data_valid && end_seen && !beat_complete;
+  // A full beat short of L is sent first and the end waits one cycle in
+  // pend_q, because its segment is already popped.
+  assign join_end = data_valid && end_hit && !beat_complete;
+  assign pend_set = data_valid && end_hit && beat_complete;
   assign final_valid = stop_valid || end_valid || join_end;
 
-  assign copy_segq_pop = !run ? 2'd0 : (end_valid || join_end) ? end_pops : pops;
+  // The end segment is reached exactly when every segment before it is used
+  // up, so only the head at index pops is looked at. Its error is that of
+  // the first end segment among the heads.
+  always_comb begin
+    end_hit = 1'b0;
+    end_err = head[SEGS-1].err;
+    for (int j = 0; j < SEGS; j++) begin
+      if ((pops == 2'(j)) && head_valid[j] && (head[j].kind == SEG_END)) end_hit = 1'b1;
+    end
+    for (int j = SEGS - 2; j >= 0; j--) begin
+      if (head[j].kind == SEG_END) end_err = head[j].err;
+    end
+    if (pend_q) end_err = pend_err_q;
+    end_hit = end_hit && !ended_q && !ctl_copy_stop && !pend_q;
+  end
+
+  assign copy_segq_pop  = !run ? 2'd0 : pops + 2'(end_hit);
   assign copy_fetch_pop = run ? far_used : 4'd0;
 
   // ==========================================================================
@@ -215,14 +227,10 @@ module ade_lz4d_copy
             plan_src[i] = LANE_LIT;
             plan_lit[i] = fetch_copy_bytes[8*far_byte+:8];
           end else if (head[j].offset < 16'd8) begin
+            // A source lane below fill_q is itself an accumulator lane, so
+            // reading it through the current lanes gives the same byte.
             plan_idx[i] = (rel < 0) ? 4'(rel + 6'sd16) : 4'(rel);
-            if (rel < 0) begin
-              plan_src[i] = LANE_PREV;
-            end else if (4'(rel) < fill_q) begin
-              plan_src[i] = LANE_ACC;
-            end else begin
-              plan_src[i] = LANE_CUR;
-            end
+            plan_src[i] = (rel < 0) ? LANE_PREV : LANE_CUR;
           end else begin
             plan_src[i] = LANE_PREV;
             plan_idx[i] = 4'(16'(i) + 16'd16 - head[j].offset);
@@ -238,22 +246,31 @@ module ade_lz4d_copy
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q  <= '0;
-      fill_q  <= '0;
-      done_q  <= '0;
-      ended_q <= 1'b0;
+      base_q     <= '0;
+      fill_q     <= '0;
+      done_q     <= '0;
+      ended_q    <= 1'b0;
+      pend_q     <= 1'b0;
+      pend_err_q <= ERR_OK;
     end else if (ctl_copy_clear) begin
-      base_q  <= '0;
-      fill_q  <= '0;
-      done_q  <= '0;
-      ended_q <= 1'b0;
+      base_q     <= '0;
+      fill_q     <= '0;
+      done_q     <= '0;
+      ended_q    <= 1'b0;
+      pend_q     <= 1'b0;
+      pend_err_q <= ERR_OK;
     end else if (run) begin
       if (final_valid) begin
         ended_q <= 1'b1;
+        pend_q  <= 1'b0;
       end else if (data_valid) begin
         fill_q <= beat_complete ? 4'd0 : cursor;
         done_q <= done_next;
         if (beat_complete) base_q <= base_q + POS_W'(LANES);
+        if (pend_set) begin
+          pend_q     <= 1'b1;
+          pend_err_q <= end_err;
+        end
       end
     end
   end
