@@ -124,16 +124,18 @@ reading the design, and are not fixed. Each has its reason.
        build. The cause has not been looked into.
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate (the whole top
-       +65 ps for release 1.0), but the netlist as written has negative slack
-       (the top -1,548 ps) on high-fanout nets that synthesis leaves to layout
-       buffering, such as the input beat into the compressor hash
-       multipliers. The default-build layouts of the compressor and the open
+       +26.7 ps, on a path into the compressor hash multipliers), but the
+       netlist as written has negative slack (the top -1,412.4 ps) on
+       high-fanout nets that synthesis leaves to layout buffering, such as
+       the input beat into the compressor hash multipliers. The default-build layouts of the compressor and the open
        buffer close these paths, and the other units were not laid out at
        the default build.
-   * - Decompressor timing margin
-     - ade_lz4d meets the clock by 40.8 ps in the layout estimate of
-       ``make synth UNIT=ade_lz4d``, and its worst path inside the whole top
-       by 35.5 ps.
+   * - Thin synthesis margins
+     - In the layout estimate of ``make synth BLOCK=cte`` ade_ctl meets the
+       clock by 0.7 ps, ade_pack by 6.0 ps and ade_lz4c by 6.8 ps. ade_lz4d
+       meets it by 40.8 ps alone and by 35.5 ps on its worst path inside the
+       whole top. After layout at the min build every unit has at least
+       157.5 ps of setup slack at the slow corner.
    * - Unit size
      - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
        build (the context table is in reset flops), both above the size that
