@@ -121,7 +121,7 @@ ade_ctl     18,418       0     2,492   18,894    0     204.7     69.9     936.1 
 ade_obuf    13,623       4     3,442   14,259    0     690.9     57.1   1,218.6     16.4  pass, 15 s
 ade_ghash   54,110       0     6,815   54,657    0     776.2     68.9   1,026.1     21.8  pass, 118 s
 ade_pack    43,722       8     6,989   44,870    0     157.5     43.3     718.7     20.2  pass, 27 s
-ade_lz4d    64,410       0     8,642   64,486    0     159.6     70.2     995.8     23.9  pass, 80 s
+ade_lz4d    63,859       0     8,577   63,759    0     193.8     75.2   1,046.3     23.4  pass, 44 s
 ade_lz4c   108,976      48    19,653  111,180    0     327.2     46.0     996.4     21.4  pass, 206 s
 ade_aes    179,835       0    21,785  179,756    0     588.8     46.9     947.6     16.9  pass, 154 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
@@ -137,7 +137,7 @@ ade_ctl        1,149.4        75.3      1,393.9        22.3
 ade_obuf       1,196.1        76.3      1,415.0        25.2
 ade_ghash      1,069.8        70.8      1,352.3        23.2
 ade_pack       1,270.6       104.6      1,448.6        39.8
-ade_lz4d       1,184.7        70.2      1,414.1        26.7
+ade_lz4d       1,277.8        76.0      1,450.0        29.1
 ade_lz4c         879.5        93.8      1,261.8        33.4
 ade_aes          848.6        77.9      1,190.7        36.3
 =========  ===========  ==========  ===========  ==========
@@ -182,7 +182,7 @@ ade_ctl             13,675         2,652      19.4 %
 ade_obuf             9,579         2,288      23.9 %
 ade_ghash           46,414         1,790       3.9 %
 ade_pack            33,450         7,422      22.2 %
-ade_lz4d            56,893         4,071       7.2 %
+ade_lz4d            56,128         3,963       7.1 %
 ade_lz4c            88,110        11,013      12.5 %
 ade_aes            157,568        11,089       7.0 %
 =========  ===============  ============  ==========
@@ -223,7 +223,7 @@ ade_aes    Default arms     pass        pass
 =========  ===============  ==========  =========
 
 In the free form the checks took 16 s (``ade_obuf``) to 135 s
-(``ade_lz4c``). In ``ade_lz4d`` every default arm sits behind a multiplexer
+(``ade_lz4c``), and 30 s for ``ade_lz4d``. In ``ade_lz4d`` every default arm sits behind a multiplexer
 whose select implies one of its branches, so none of these values is
 reached.
 
@@ -250,8 +250,8 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (404,843 cells with
-macros, 73,192 of them registers) and simulated without delays, with the
+The top level is synthesized whole from the min build (403,711 cells with
+macros, 73,194 of them registers) and simulated without delays, with the
 cell models of the PDK and the macro models of ``rtl/common/macros``. The
 results are listed in the following table.
 
