@@ -353,13 +353,7 @@ module ade_key_probe
   // of an allocation, before the new record can write
   for (genvar b = 0; b < 2; b++) begin : g_open
     if (OPEN_FLOPS) begin : g_flops
-      always @(negedge clk) begin
-        if (dump_open_q || (watch_open_q && u_obuf.u_gate.alloc)) begin
-          for (int w = 0; w < OPEN_WORDS; w++) begin
-            ade_probe_word(OpenBuffer, b, w, 256'(u_obuf.g_buf[b].u_ram.g_flops.mem_q[w]));
-          end
-        end
-      end
+      $error("ade_key_probe reads open buffers held in macro tiles only");
     end else begin : g_macros
       for (genvar row = 0; row < OPEN_ROWS; row++) begin : g_row
         for (genvar col = 0; col < OPEN_COLS; col++) begin : g_col
