@@ -183,6 +183,13 @@ reading the design, and are not fixed. Each has its reason.
        of the whole buffer would hold it for MAX_REC_BYTES / 16 cycles after
        every failure. It sets no bound on the sweep, so the tests check the
        buffer before its next allocation and measure no sweep time.
+   * - Decompressor storage across a reset
+     - A reset clears both open buffers, but the decompressor's parse and
+       fetch rings, copy registers, output queue and output history are not
+       reset and keep bytes of the last records it released. Only records
+       that passed their verdict reach the decompressor, and the offset
+       check keeps a new record from reading back past its own start, so no
+       port shows these bytes.
    * - Combinational job_ready
      - ``job_ready`` depends on ``job_op`` through a two-way multiplexer, so
        the job port has a path from an input to an output.
