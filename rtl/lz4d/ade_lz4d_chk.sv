@@ -29,23 +29,25 @@ module ade_lz4d_chk
     input logic                       open_out_tuser,
 
     // Internal state
-    input err_e                  rel_err,
-    input logic                  rec_kill,
-    input logic                  busy_q,
-    input logic [     CTX_W-1:0] rec_ctx_q,
-    input logic [ JOB_TAG_W-1:0] rec_tag_q,
-    input logic                  freed_q,
-    input logic                  rec_buf_q,
-    input logic [ REC_LEN_W-1:0] rec_len_q,
-    input logic [REC_ADDR_W-4:0] parse_words_stored,
-    input logic                  parse_ctl_idle,
-    input logic                  parse_segq_push0_valid,
-    input logic                  parse_segq_push1_valid,
-    input logic                  segq_parse_room,
-    input logic [           1:0] copy_segq_pop,
-    input logic [           3:0] segq_count,
-    input logic                  copy_out_push_valid,
-    input logic                  out_copy_room
+    input err_e                       rel_err,
+    input logic                       rec_kill,
+    input logic                       busy_q,
+    input logic      [     CTX_W-1:0] rec_ctx_q,
+    input logic      [ JOB_TAG_W-1:0] rec_tag_q,
+    input logic                       freed_q,
+    input logic                       rec_buf_q,
+    input logic      [ REC_LEN_W-1:0] rec_len_q,
+    input logic      [REC_ADDR_W-4:0] parse_words_stored,
+    input logic                       parse_ctl_idle,
+    input logic                       parse_segq_push0_valid,
+    input logic                       parse_segq_push1_valid,
+    input logic                       segq_parse_room,
+    input logic      [           1:0] copy_segq_pop,
+    input logic      [           3:0] segq_count,
+    input logic                       copy_out_push_valid,
+    input logic                       out_copy_room,
+    input lane_src_e                  copy_lane_src         [8],
+    input logic      [           3:0] copy_lane_idx         [8]
 );
 
   // Cycles an output beat may take with open_out ready. The longest gap is a
@@ -236,6 +238,23 @@ module ade_lz4d_chk
     @(posedge clk) disable iff (!rst_n)
     lz4d_obuf_rd_valid |-> busy_q && !freed_q && (lz4d_obuf_rd_buf == rec_buf_q));
 
+  // ==========================================================================
+  // Lane assembly
+  // ==========================================================================
+
+  // The assembly resolves one level of LANE_CUR, so a current lane must read
+  // a lane of the beat that has a source of its own
+  for (genvar lane = 0; lane < 8; lane++) begin : g_lane
+    a_cur_one_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        copy_lane_src[lane] == LANE_CUR |->
+        copy_lane_idx[lane] < 4'd8 && copy_lane_src[copy_lane_idx[lane][2:0]] != LANE_CUR);
+  end
+
 endmodule
 
-bind ade_lz4d ade_lz4d_chk u_chk (.*);
+bind ade_lz4d ade_lz4d_chk u_chk (
+    .copy_lane_src(u_copy.s2_src_q),
+    .copy_lane_idx(u_copy.s2_idx_q),
+    .*
+);

@@ -227,10 +227,11 @@ module ade_lz4d_copy
             plan_src[i] = LANE_LIT;
             plan_lit[i] = fetch_copy_bytes[8*far_byte+:8];
           end else if (head[j].offset < 16'd8) begin
-            // A source lane below fill_q is itself an accumulator lane, so
-            // reading it through the current lanes gives the same byte.
+            // The first segment copies from below fill_q and reads the
+            // accumulator, so a later one, which reads earlier lanes of the
+            // beat, meets no LANE_CUR lane. The assembly resolves one level.
             plan_idx[i] = (rel < 0) ? 4'(rel + 6'sd16) : 4'(rel);
-            plan_src[i] = (rel < 0) ? LANE_PREV : LANE_CUR;
+            plan_src[i] = (rel < 0) ? LANE_PREV : (j == 0) ? LANE_ACC : LANE_CUR;
           end else begin
             plan_src[i] = LANE_PREV;
             plan_idx[i] = 4'(16'(i) + 16'd16 - head[j].offset);
