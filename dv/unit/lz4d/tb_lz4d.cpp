@@ -252,6 +252,31 @@ static Bytes periodic(std::mt19937_64 &rng, int len) {
   return data;
 }
 
+// Overlapping matches of 4 to 7 bytes at offsets 1 to 7 between short
+// literal runs, often empty. The block ends with the last match at least 12
+// bytes before the end and 8 to 11 literals, so liblz4 decodes it too.
+// Literals are never zero, so that a zero lane shows.
+static Bytes near_chain(std::mt19937_64 &rng) {
+  Bytes block;
+  int produced     = 0;
+  const int target = 8 + (int)(rng() % 120);
+  while (produced < target) {
+    int lit = (rng() % 2) ? 0 : 1 + (int)(rng() % 3);
+    if (produced == 0) lit = 1 + (int)(rng() % 7);
+    const int mlen   = 4 + (int)(rng() % 4);
+    const int offset = 1 + (int)(rng() % std::min(7, produced + lit));
+    block.push_back((uint8_t)((lit << 4) | (mlen - 4)));
+    for (int i = 0; i < lit; i++) block.push_back((uint8_t)(1 + rng() % 255));
+    block.push_back((uint8_t)offset);
+    block.push_back(0);
+    produced += lit + mlen;
+  }
+  const int last = 8 + (int)(rng() % 4);
+  block.push_back((uint8_t)(last << 4));
+  for (int i = 0; i < last; i++) block.push_back((uint8_t)(1 + rng() % 255));
+  return block;
+}
+
 // ============================================================================
 // Harness
 // ============================================================================
@@ -810,6 +835,47 @@ int main(int argc, char **argv) {
   if (bench.failures == fail_before && rate < kTargetBpc) {
     fprintf(stderr, "FAIL text rate %.2f below %d bytes per cycle\n", rate, kTargetBpc);
     bench.failures++;
+  }
+
+  // Near match copying another near match in the same beat
+  {
+    const Bytes block = {0x50, 0x10, 0x11, 0x12, 0x13, 0x14, 0x01, 0x00, 0x10,
+                         0x21, 0x01, 0x00, 0x02, 0x05, 0x00, 0x20, 0x30, 0x31};
+    const Bytes plain = {0x10, 0x11, 0x12, 0x13, 0x14, 0x14, 0x14, 0x14, 0x14, 0x21, 0x21,
+                         0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x30, 0x31};
+    // The last match ends too close to the block end for liblz4, so only the
+    // reference decoder checks this block
+    const Decoded ref = reference_decode(block, (int)plain.size(), false);
+    if (ref.err != ERR_OK || ref.out != plain) {
+      fprintf(stderr, "FAIL near chain in one beat: reference decoder\n");
+      bench.failures++;
+    }
+    for (int ready : {100, 40}) {
+      bench.set_ready_percent(ready);
+      bench.run(make_block("near chain in one beat", block, (int)plain.size()));
+      count++;
+    }
+  }
+
+  // Random near chains against liblz4, with and without backpressure
+  for (int i = 0; i < 600; i++) {
+    const Bytes block = near_chain(rng);
+    Bytes plain(256);
+    const int size = LZ4_decompress_safe((const char *)block.data(), (char *)plain.data(),
+                                         (int)block.size(), (int)plain.size());
+    if (size <= 0) {
+      fprintf(stderr, "FAIL near chain: liblz4 returned %d\n", size);
+      bench.failures++;
+      continue;
+    }
+    plain.resize(size);
+    Record rec    = make_block("near chain", block, size);
+    rec.check_lz4 = true;
+    rec.plain     = plain;
+    rec.block     = block;
+    bench.set_ready_percent(i < 300 ? 100 : 30 + (int)(rng() % 61));
+    bench.run(rec);
+    count++;
   }
 
   printf("%d records, %d failures, MAX_REC_BYTES %d, seed %llu\n", count, bench.failures,
