@@ -74,6 +74,50 @@ std::vector<uint8_t> make_data(std::mt19937_64& rng, int kind, size_t length) {
   }
 }
 
+NearBlock near_match_block(std::mt19937_64& rng, size_t length) {
+  NearBlock block;
+  std::vector<uint8_t>& payload = block.payload;
+  std::vector<uint8_t>& plain = block.plaintext;
+
+  // Sequences with a match, each match starting at least 12 bytes before the end
+  for (;;) {
+    size_t literals = rng() % 2 == 0 ? 0 : 1 + rng() % 3;
+    if (plain.empty() && literals == 0) literals = 1;
+    const size_t start = plain.size() + literals;
+    if (start + 12 > length) break;
+    const size_t match = 4 + rng() % 4;
+    const size_t offset = 1 + rng() % std::min<size_t>(7, start);
+    payload.push_back(static_cast<uint8_t>((literals << 4) | (match - 4)));
+    for (size_t i = 0; i < literals; ++i) {
+      const uint8_t byte = static_cast<uint8_t>(rng());
+      payload.push_back(byte);
+      plain.push_back(byte);
+    }
+    payload.push_back(static_cast<uint8_t>(offset));
+    payload.push_back(0);
+    for (size_t i = 0; i < match; ++i) plain.push_back(plain[plain.size() - offset]);
+    ++block.matches;
+  }
+
+  // Final literals, 5 or more once a match was placed
+  const size_t rest = length - plain.size();
+  payload.push_back(static_cast<uint8_t>(std::min<size_t>(rest, 15) << 4));
+  if (rest >= 15) {
+    size_t extension = rest - 15;
+    while (extension >= 255) {
+      payload.push_back(255);
+      extension -= 255;
+    }
+    payload.push_back(static_cast<uint8_t>(extension));
+  }
+  for (size_t i = 0; i < rest; ++i) {
+    const uint8_t byte = static_cast<uint8_t>(rng());
+    payload.push_back(byte);
+    plain.push_back(byte);
+  }
+  return block;
+}
+
 ade::Job make_seal_job(int ctx, size_t length, int granule) {
   ade::Job job;
   job.op = ade::kSeal;

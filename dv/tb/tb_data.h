@@ -23,6 +23,15 @@ std::vector<uint8_t> word_shuffle(std::mt19937_64& rng, size_t length);
 // Content by kind: text, random, word shuffle, short runs, zeros, small alphabet
 std::vector<uint8_t> make_data(std::mt19937_64& rng, int kind, size_t length);
 
+// An LZ4 block of literal runs of 0 to 3 bytes and matches of 4 to 7 bytes at
+// offsets 1 to 7, closed by the final literals a valid block needs
+struct NearBlock {
+  std::vector<uint8_t> payload;
+  std::vector<uint8_t> plaintext;
+  int matches = 0;
+};
+NearBlock near_match_block(std::mt19937_64& rng, size_t length);
+
 // Jobs and packets
 ade::Job make_seal_job(int ctx, size_t length, int granule);
 ade::Job make_open_job(int ctx, size_t sealed_length);

@@ -6,7 +6,10 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <deque>
+#include <memory>
 
+#include "Vade_cte_top.h"
 #include "corpus.h"
 #include "tb_check.h"
 #include "tb_data.h"
@@ -873,6 +876,164 @@ TB_TEST(dr19_backward_start) {
     if (record != env.sealed_records.end()) env.open(entry.second, record->second);
   }
   env.run_until_idle();
+}
+
+// ============================================================================
+// Overlapping near matches in the decompressor
+// ============================================================================
+
+namespace {
+
+// Reports the first open_out beat of each packet that differs from its plaintext
+struct BeatWatch {
+  std::deque<std::pair<int, std::vector<uint8_t>>> expected;
+  size_t beat = 0;
+  bool reported = false;
+  int wrong_packets = 0;
+};
+
+std::shared_ptr<BeatWatch> watch_open_beats(Env& env) {
+  auto watch = std::make_shared<BeatWatch>();
+  env.sample_hook = [&env, watch]() {
+    Vade_cte_top* top = env.dut();
+    if (!top->open_out_tvalid || !top->open_out_tready || watch->expected.empty()) return;
+    const std::vector<uint8_t>& plain = watch->expected.front().second;
+    const uint64_t data = top->open_out_tdata;
+    const uint8_t keep = top->open_out_tkeep;
+    bool same = !top->open_out_tuser;
+    char seen[32] = "";
+    char wanted[32] = "";
+    for (int i = 0; i < 8; ++i) {
+      const size_t at = 8 * watch->beat + i;
+      if (keep & (1 << i)) std::snprintf(seen + 3 * i, 4, "%02x ", static_cast<unsigned>((data >> (8 * i)) & 0xff));
+      if (at < plain.size()) std::snprintf(wanted + 3 * i, 4, "%02x ", plain[at]);
+      const bool kept = keep & (1 << i);
+      if (kept != (at < plain.size()) || (kept && static_cast<uint8_t>(data >> (8 * i)) != plain[at])) same = false;
+    }
+    if (!same && !watch->reported) {
+      std::printf("near: job %d, L %zu, first wrong open_out beat %zu (bytes %zu..%zu): got %s expected %s\n",
+                  watch->expected.front().first, plain.size(), watch->beat, 8 * watch->beat, 8 * watch->beat + 7,
+                  seen, wanted);
+      watch->reported = true;
+      ++watch->wrong_packets;
+    }
+    ++watch->beat;
+    if (top->open_out_tlast) {
+      watch->expected.pop_front();
+      watch->beat = 0;
+      watch->reported = false;
+    }
+  };
+  return watch;
+}
+
+// Sealed by the model around an LZ4 payload padded to its bucket
+std::vector<uint8_t> lz4_record(Env& env, const ade::KeyLoad& key, size_t length,
+                                const std::vector<uint8_t>& payload, int granule_bytes, uint64_t seq) {
+  const size_t bucket = (3 + payload.size() + granule_bytes - 1) / granule_bytes * granule_bytes;
+  std::vector<uint8_t> body(bucket, 0);
+  body[0] = static_cast<uint8_t>(length);
+  body[1] = static_cast<uint8_t>(length >> 8);
+  body[2] = 0x01;
+  std::copy(payload.begin(), payload.end(), body.begin() + 3);
+  return env.model().build_record(key.ctx, key.aes256, key.key.data(), key.salt, seq, body);
+}
+
+bool model_decodes(Env& env, const std::vector<uint8_t>& payload, const std::vector<uint8_t>& plain) {
+  const size_t max = static_cast<size_t>(env.model().params().max_record);
+  const ade::DecodeResult decoded = ade::lz4_decode_checked(payload.data(), payload.size(), plain.size(), max);
+  return decoded.status == ade::DecodeStatus::kOk && decoded.output == plain;
+}
+
+}  // namespace
+
+// Two offset-1 matches and an offset-5 match that meet in one beat, after a
+// prefix of 0 to 7 literals so the chain starts at every byte of a beat
+TB_TEST(open_near_chain) {
+  const int ctx = 2;
+  const ade::KeyLoad key = random_key(env, ctx, false);
+  env.load_key(key);
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  auto watch = watch_open_beats(env);
+
+  const std::vector<uint8_t> chain = {0x50, 0x10, 0x11, 0x12, 0x13, 0x14, 0x01, 0x00, 0x10,
+                                      0x21, 0x01, 0x00, 0x02, 0x05, 0x00, 0x20, 0x30, 0x31};
+  const std::vector<uint8_t> chain_plain = {0x10, 0x11, 0x12, 0x13, 0x14, 0x14, 0x14, 0x14, 0x14, 0x21, 0x21,
+                                            0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x21, 0x30, 0x31};
+
+  for (size_t fill = 0; fill < 8; ++fill) {
+    const std::vector<uint8_t> prefix = random_bytes(env.rng(), fill);
+    std::vector<uint8_t> payload = {static_cast<uint8_t>((5 + fill) << 4)};
+    payload.insert(payload.end(), prefix.begin(), prefix.end());
+    payload.insert(payload.end(), chain.begin() + 1, chain.end());
+    std::vector<uint8_t> plain = prefix;
+    plain.insert(plain.end(), chain_plain.begin(), chain_plain.end());
+    if (!model_decodes(env, payload, plain)) {
+      env.fail("near chain: the model does not decode fill %zu to the chain's plaintext", fill);
+      continue;
+    }
+
+    const uint64_t seq = env.rng()();
+    const std::vector<uint8_t> record = lz4_record(env, key, plain.size(), payload, 64, seq);
+    if (fill == 0 && record != valid_record(key, ctx, plain.size(), 0x01, payload, 64, seq)) {
+      env.fail("near chain: model and libcrypto seal the record differently");
+    }
+    const int id = env.open(ctx, record);
+    watch->expected.emplace_back(id, plain);
+    std::printf("near chain: job %d, fill %zu, L %zu, payload %zu\n", id, fill, plain.size(), payload.size());
+    if (!env.run_until_idle()) break;
+  }
+  env.sample_hook = nullptr;
+  std::printf("near chain: %d of 8 records with a wrong beat\n", watch->wrong_packets);
+}
+
+// Random near-match blocks, first with open_out ready, then under backpressure
+TB_TEST(open_near_random) {
+  const ade::Params& params = env.model().params();
+  const int ctx = std::min(params.num_ctx - 1, 3);
+  const ade::KeyLoad key = random_key(env, ctx, true);
+  env.load_key(key);
+  env.in_valid_probability = 1.0;
+  std::mt19937_64& rng = env.rng();
+  auto watch = watch_open_beats(env);
+  const size_t cap = std::min<size_t>(params.max_record, 480);
+
+  const double readies[] = {1.0, 0.5};
+  for (double ready : readies) {
+    env.out_ready_probability = ready;
+    int matches = 0;
+    size_t bytes = 0;
+    const int wrong_before = watch->wrong_packets;
+    for (int i = 0; i < 150; ++i) {
+      const size_t length = rng() % 4 == 0 ? rng() % 41 : rng() % (cap + 1);
+      const NearBlock block = near_match_block(rng, length);
+
+      // The generator must give a block that liblz4 and the model accept
+      std::vector<char> decoded(length + 1);
+      const int produced = LZ4_decompress_safe(reinterpret_cast<const char*>(block.payload.data()), decoded.data(),
+                                               static_cast<int>(block.payload.size()), static_cast<int>(length));
+      if (produced != static_cast<int>(length) || !std::equal(block.plaintext.begin(), block.plaintext.end(),
+                                                              reinterpret_cast<const uint8_t*>(decoded.data()))) {
+        env.fail("near random: liblz4 returned %d for a block of L %zu", produced, length);
+        continue;
+      }
+      if (!model_decodes(env, block.payload, block.plaintext)) {
+        env.fail("near random: the model does not decode a block of L %zu", length);
+        continue;
+      }
+
+      const int granule = 64 << (2 * (rng() % 2));
+      const int id = env.open(ctx, lz4_record(env, key, length, block.payload, granule, rng()));
+      watch->expected.emplace_back(id, block.plaintext);
+      matches += block.matches;
+      bytes += length;
+    }
+    if (!env.run_until_idle()) break;
+    std::printf("near random: open_out ready %.1f, 150 records, %zu bytes, %d matches, %d with a wrong beat\n",
+                ready, bytes, matches, watch->wrong_packets - wrong_before);
+  }
+  env.sample_hook = nullptr;
 }
 
 }  // namespace tb
