@@ -17,6 +17,7 @@ module ade_pack_chk
     input logic                  lz4c_pack_start_valid,
     input seal_job_t             lz4c_pack_start_job,
     input logic                  lz4c_pack_start_buf,
+    input logic                  lz4c_pack_end_valid,
     input logic                  lz4c_pack_seq_valid,
     input logic                  pack_lz4c_seq_ready,
     input logic      [      4:0] lz4c_pack_lit_avail,
@@ -139,6 +140,27 @@ module ade_pack_chk
 
   a_due_waits :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_waiting & ~late_allowed_q) == '0);
+
+  // An error item is decided after the record's end pulse, or in the pulse
+  // cycle for a record that failed at dispatch, and never in a slot in which
+  // the next record is due.
+  logic                head_ends;
+  logic [REC_ID_W-1:0] next_ptr;
+
+  assign head_ends = lz4c_pack_end_valid && (u_sched.end_ptr_q == u_sched.head_ptr_q);
+  assign next_ptr  = u_sched.head_ptr_q + 1'b1;
+
+  a_mark_ended :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    u_sched.mark_head |-> u_sched.head.ended || (head_ends && !u_sched.head.has_seqs)
+  );
+
+  a_mark_alone :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    u_sched.mark_head |-> !rec_due[next_ptr] || late_allowed_q[next_ptr]
+  );
 
   // Output entries are pushed in record order, one final entry per record
   localparam int OUT_TRACK = 16;

@@ -387,6 +387,7 @@ module ade_pack_sched
   // which is a seal slot too.
 
   rec_t                  head;
+  logic                  head_ending;
   logic                  head_ready;
   logic                  head_error;
   logic                  head_due;
@@ -407,7 +408,13 @@ module ade_pack_sched
   logic                  mark_head;
 
   assign head = tbl_q[head_ptr_q];
-  assign head_ready = tbl_valid_q[head_ptr_q] && head.ended;
+
+  // A record that failed at dispatch takes nothing from its end pulse, so its
+  // error item may be decided in the pulse cycle. One cycle later it could
+  // take the slot of the next record's J0.
+  assign head_ending = lz4c_pack_end_valid && (end_ptr_q == head_ptr_q) && !head.has_seqs;
+  assign head_ready = tbl_valid_q[head_ptr_q] && (head.ended || head_ending);
+
   assign head_error = (head.job.err != ERR_OK) || head.killed || zero_match(
       zeroize_valid, zeroize_ctx, head.job.ctx
   );
