@@ -220,6 +220,16 @@ the length block (pass, hashed, ``last``). The phase takes
 2 x (bucket/16 + 3) cycles. The i-th hashed block of n = bucket/16 + 2 uses
 the power min(GHASH_LANES, n - i).
 
+The schedule makes one decision in each seal slot, for the request REQ_LAT
+cycles later, and takes the records in order. The record at the head of the
+record table is decided once the previous phase has ended. A good record's J0
+is decided in the first seal slot after its end pulse. A record that failed,
+or was killed before its phase, is decided as one error item in place of the
+phase, and the item becomes its error beat. That item is also decided in the
+first seal slot after the end pulse, except for a record that failed at
+dispatch. Such a record takes nothing from its end pulse, so its error item
+may be decided in the cycle of the pulse itself when that cycle is a seal slot.
+
 A body block is the 3-byte prefix joined to the payload, read from the staging
 buffer for an LZ4 record or from the history buffer for a raw record, then
 zeros. The length block carries 128 and bucket x 8 as 64-bit big-endian
