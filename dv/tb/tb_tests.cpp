@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
+#include <set>
 
 #include "Vade_cte_top.h"
 #include "corpus.h"
@@ -585,6 +586,424 @@ TB_TEST(seal_admit_bursts) {
   std::printf("admit: %zu records, %d refused jobs, %d latencies free of backpressure checked\n", records.size(),
               refused, checked);
   if (checked == 0) env.fail("admit: no record ran with seal_out ready throughout");
+}
+
+// ============================================================================
+// Seal latency after jobs refused at dispatch
+// ============================================================================
+
+namespace {
+
+enum class Refusal { kNoKey, kAbsent, kLocked, kLength, kZeroized };
+
+const char* refusal_name(Refusal cause) {
+  switch (cause) {
+    case Refusal::kNoKey:
+      return "NO_KEY";
+    case Refusal::kAbsent:
+      return "NO_KEY absent";
+    case Refusal::kLocked:
+      return "LOCKED";
+    case Refusal::kLength:
+      return "LENGTH";
+    case Refusal::kZeroized:
+      return "ZEROIZED";
+  }
+  return "?";
+}
+
+// Contexts fold into the build, so the smallest one runs these tests too
+struct RefusalContexts {
+  int good;
+  int spare;  // zeroized before dispatch in the sweep, a second key elsewhere
+  int empty;
+  int locked;
+  int absent;
+
+  explicit RefusalContexts(const ade::Params& params)
+      : good(27 % params.num_ctx),
+        spare(45 % params.num_ctx),
+        empty(30 % params.num_ctx),
+        locked(12 % params.num_ctx),
+        absent(params.num_ctx + 30 % params.num_ctx) {}
+};
+
+size_t beats_of(size_t length) { return std::max<size_t>(1, (length + 7) / 8); }
+
+// A length whose packet has the given number of beats, zero bytes for none
+size_t length_of_beats(Env& env, size_t beats) {
+  return beats == 0 ? 0 : 8 * (beats - 1) + 1 + env.rng()() % 8;
+}
+
+int submit_refused(Env& env, const RefusalContexts& contexts, Refusal cause, size_t bytes, int granule) {
+  const std::vector<uint8_t> data = random_bytes(env.rng(), bytes);
+  switch (cause) {
+    case Refusal::kNoKey:
+      return env.seal(contexts.empty, data, granule);
+    case Refusal::kAbsent:
+      return env.seal(contexts.absent, data, granule);
+    case Refusal::kLocked:
+      return env.seal(contexts.locked, data, granule);
+    case Refusal::kZeroized:
+      return env.seal(contexts.spare, data, granule);
+    case Refusal::kLength:
+      break;
+  }
+
+  // The packet ends at its own tlast, far short of the length the job names
+  const size_t length = static_cast<size_t>(env.model().params().max_record) + 1 + env.rng()() % 1000;
+  return env.submit(make_seal_job(contexts.good, length, granule), make_packet(data));
+}
+
+struct SealItem {
+  bool refused;
+  Refusal cause;
+  size_t length;
+};
+
+// The jobs between a record and the good record before it
+std::string describe(const std::vector<SealItem>& items, size_t upto) {
+  size_t from = upto;
+  while (from > 0 && items[from - 1].refused) --from;
+  std::string text;
+  for (size_t i = from; i < upto && i < items.size(); ++i) {
+    char item[64];
+    if (items[i].refused) {
+      std::snprintf(item, sizeof(item), "%s%s L %zu", text.empty() ? "" : ", ", refusal_name(items[i].cause),
+                    items[i].length);
+    } else {
+      std::snprintf(item, sizeof(item), "%sgood L %zu", text.empty() ? "" : ", ", items[i].length);
+    }
+    text += item;
+  }
+  return text.empty() ? "no refused job" : text;
+}
+
+// Latency of a good record whose packet was offered back to back with seal_out ready
+bool check_record_latency(Env& env, int id, size_t length, const std::string& before) {
+  if (!env.seal_latency.count(id) || !env.first_in_cycle.count(id) || !env.last_in_cycle.count(id)) {
+    env.fail("after fail: record %d (L %zu) after [%s] has no latency", id, length, before.c_str());
+    return false;
+  }
+  const uint64_t taken = env.last_in_cycle[id] - env.first_in_cycle[id] + 1;
+  if (taken != beats_of(length)) {
+    env.fail("after fail: record %d took its %zu beats over %llu cycles", id, beats_of(length),
+             static_cast<unsigned long long>(taken));
+  }
+  const int bucket = env.seal_bucket[id];
+  const long expected = seal_latency_of(length, bucket);
+  const long seen = static_cast<long>(env.seal_latency[id]);
+  if (seen == expected) return true;
+  env.fail("after fail: record %d (L %zu, bucket %d) after [%s] took %ld cycles, the formula gives %ld", id, length,
+           bucket, before.c_str(), seen, expected);
+  return false;
+}
+
+// A job of a context in setup waits at dispatch, so tests that time the
+// engine from idle wait until every loaded context shows its final state.
+bool wait_key_setup(Env& env, const std::vector<int>& contexts) {
+  if (!env.run_until_idle()) return false;
+  for (int ctx : contexts) {
+    const uint32_t expected = static_cast<uint32_t>(env.model().ctx_state(ctx));
+    env.reg_write(kRegCtxSel, static_cast<uint32_t>(ctx));
+    int reads = 0;
+    while ((env.reg_read(kRegCtxState) & 0x23) != expected) {
+      if (++reads == 500) {
+        env.fail("after fail: context %d did not reach state %u after its key load", ctx, expected);
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+// One sequence of jobs from an idle engine, every packet offered back to back.
+// Jobs refused as ZEROIZED are queued with seal dispatch off, and their
+// context is zeroized before dispatch is turned on again.
+int run_sequence(Env& env, const RefusalContexts& contexts, const std::vector<SealItem>& items) {
+  bool zeroize = false;
+  for (const SealItem& item : items) zeroize |= item.refused && item.cause == Refusal::kZeroized;
+  if (zeroize) {
+    env.load_key(random_key(env, contexts.spare, env.rng()() & 1));
+    if (!wait_key_setup(env, {contexts.spare})) return 0;
+    env.reg_write(kRegCtrl, 0x2);
+  }
+
+  const int accepted = env.jobs_accepted;
+  std::vector<std::pair<int, size_t>> records;
+  for (size_t i = 0; i < items.size(); ++i) {
+    const SealItem& item = items[i];
+    const int granule = static_cast<int>(env.rng()() % 4);
+    if (item.refused) {
+      submit_refused(env, contexts, item.cause, item.length, granule);
+      continue;
+    }
+    const int id = env.seal(contexts.good, make_data(env.rng(), static_cast<int>(i), item.length), granule);
+    records.emplace_back(id, i);
+  }
+
+  if (zeroize) {
+    const int total = accepted + static_cast<int>(items.size());
+    if (!env.run_until([&] { return env.jobs_accepted == total; }, 2000)) {
+      env.fail("after fail: %d jobs not accepted with seal dispatch off", total - env.jobs_accepted);
+      return 0;
+    }
+    env.zeroize(contexts.spare, false);
+    env.reg_write(kRegCtrl, 0x3);
+  }
+  if (!env.run_until_idle()) return 0;
+
+  int checked = 0;
+  for (const auto& record : records) {
+    check_record_latency(env, record.first, items[record.second].length, describe(items, record.second));
+    ++checked;
+  }
+  return checked;
+}
+
+void set_back_to_back(Env& env) {
+  env.in_valid_probability = 1.0;
+  env.out_ready_probability = 1.0;
+  env.job_gap_max = 0;
+  env.packet_gap_max = 0;
+}
+
+}  // namespace
+
+// A 4-beat seal refused NO_KEY, then a one-beat record right behind it
+TB_TEST(seal_after_fail_latency) {
+  const RefusalContexts contexts(env.model().params());
+  set_back_to_back(env);
+  env.load_key(random_key(env, contexts.good, false));
+  if (!wait_key_setup(env, {contexts.good})) return;
+
+  const int refused = env.seal(contexts.empty, random_bytes(env.rng(), 25), 0);
+  const int record = env.seal(contexts.good, random_bytes(env.rng(), 8), 0);
+
+  // Times from the refused job's first beat, printed early so that a run stopped by an assertion shows them
+  if (!env.run_until([&] { return env.first_in_cycle.count(record) != 0; }, 5000)) {
+    env.fail("after fail: the record's first beat was not taken");
+    return;
+  }
+  const uint64_t start = env.first_in_cycle[refused];
+  std::printf("after fail: refused job in at t..t+%llu, record in at t+%llu\n",
+              static_cast<unsigned long long>(env.last_in_cycle[refused] - start),
+              static_cast<unsigned long long>(env.first_in_cycle[record] - start));
+  std::fflush(stdout);
+  if (!env.run_until_idle()) return;
+  std::printf("after fail: error beat at t+%llu, record out at t+%llu..t+%llu, latency %llu, the formula gives %ld\n",
+              static_cast<unsigned long long>(env.last_out_cycle[refused] - start),
+              static_cast<unsigned long long>(env.first_out_cycle[record] - start),
+              static_cast<unsigned long long>(env.last_out_cycle[record] - start),
+              static_cast<unsigned long long>(env.seal_latency[record]),
+              seal_latency_of(8, env.seal_bucket[record]));
+  if (env.seal_bucket[record] != 64) env.fail("after fail: the 8-byte record has bucket %d, expected 64",
+                                              env.seal_bucket[record]);
+  check_record_latency(env, record, 8, "NO_KEY L 25");
+}
+
+// Every seal dispatch refusal, 0 to 9 beats, before records of 1 to 3 beats
+TB_TEST(seal_after_fail_sweep) {
+  const RefusalContexts contexts(env.model().params());
+  set_back_to_back(env);
+  env.load_key(random_key(env, contexts.good, env.rng()() & 1));
+  env.load_key(random_key(env, contexts.locked, env.rng()() & 1, true));
+  if (!wait_key_setup(env, {contexts.good, contexts.locked})) return;
+
+  const Refusal causes[] = {Refusal::kNoKey, Refusal::kAbsent, Refusal::kLocked, Refusal::kLength,
+                            Refusal::kZeroized};
+  int checked = 0;
+
+  // One refused job, then one record
+  for (Refusal cause : causes) {
+    for (size_t beats = 0; beats <= 9; ++beats) {
+      std::vector<size_t> lengths = {beats == 0 ? 0 : 8 * beats};
+      if (beats > 0) lengths.push_back(8 * beats - 7);
+      std::printf("after fail: %s, refused packets of L %zu and %zu, from cycle %llu\n", refusal_name(cause),
+                  lengths.front(), lengths.back(), static_cast<unsigned long long>(env.cycle()));
+      std::fflush(stdout);
+      for (size_t length : lengths) {
+        for (size_t record_beats = 1; record_beats <= 3; ++record_beats) {
+          const std::vector<SealItem> items = {{true, cause, length},
+                                               {false, cause, length_of_beats(env, record_beats)}};
+          checked += run_sequence(env, contexts, items);
+          if (!env.idle()) return;
+        }
+      }
+    }
+  }
+
+  // Odd and even refused packets in turn, records between them
+  std::printf("after fail: odd and even refused packets in turn, from cycle %llu\n",
+              static_cast<unsigned long long>(env.cycle()));
+  std::fflush(stdout);
+  const Refusal streamed[] = {Refusal::kNoKey, Refusal::kAbsent, Refusal::kLocked, Refusal::kLength};
+  auto odd_beats = [&env]() { return static_cast<size_t>(1 + 2 * (env.rng()() % 5)); };
+  auto even_beats = [&env]() { return static_cast<size_t>(2 + 2 * (env.rng()() % 4)); };
+  std::vector<SealItem> chain;
+  for (int round = 0; round < 12; ++round) {
+    const size_t beats = round % 2 ? even_beats() : odd_beats();
+    chain.push_back({true, streamed[env.rng()() % 4], length_of_beats(env, beats)});
+    chain.push_back({false, Refusal::kNoKey, length_of_beats(env, 1 + env.rng()() % 3)});
+  }
+  checked += run_sequence(env, contexts, chain);
+  if (!env.idle()) return;
+
+  // Two refused jobs in a row before a record, every parity pair
+  std::printf("after fail: two refused jobs before each record, from cycle %llu\n",
+              static_cast<unsigned long long>(env.cycle()));
+  std::fflush(stdout);
+  for (int pair = 0; pair < 4; ++pair) {
+    const size_t first = pair & 1 ? even_beats() : odd_beats();
+    const size_t second = pair & 2 ? even_beats() : odd_beats();
+    for (size_t record_beats = 1; record_beats <= 3; ++record_beats) {
+      const std::vector<SealItem> items = {{true, streamed[env.rng()() % 4], length_of_beats(env, first)},
+                                           {true, streamed[env.rng()() % 4], length_of_beats(env, second)},
+                                           {false, Refusal::kNoKey, length_of_beats(env, record_beats)}};
+      checked += run_sequence(env, contexts, items);
+      const std::vector<SealItem> zeroized = {{true, Refusal::kZeroized, length_of_beats(env, first)},
+                                              {true, Refusal::kZeroized, length_of_beats(env, second)},
+                                              {false, Refusal::kNoKey, length_of_beats(env, record_beats)}};
+      checked += run_sequence(env, contexts, zeroized);
+      if (!env.idle()) return;
+    }
+  }
+
+  // The same pairs streamed without an idle engine between them
+  std::printf("after fail: refused pairs streamed, from cycle %llu\n", static_cast<unsigned long long>(env.cycle()));
+  std::fflush(stdout);
+  chain.clear();
+  for (int pair = 0; pair < 8; ++pair) {
+    chain.push_back({true, streamed[env.rng()() % 4], length_of_beats(env, pair & 1 ? even_beats() : odd_beats())});
+    chain.push_back({true, streamed[env.rng()() % 4], length_of_beats(env, pair & 2 ? even_beats() : odd_beats())});
+    chain.push_back({false, Refusal::kNoKey, length_of_beats(env, 1 + env.rng()() % 3)});
+  }
+  checked += run_sequence(env, contexts, chain);
+  std::printf("after fail: %d record latencies checked\n", checked);
+}
+
+// Good, refused and misframed seals under seal_out stalls and input gaps
+TB_TEST(seal_fail_mixed_random) {
+  constexpr int kJobs = 360;
+  constexpr int kStallPerMille = 8;
+  constexpr int kStallMax = 40;
+  const ade::Params& params = env.model().params();
+  const RefusalContexts contexts(params);
+  env.job_gap_max = 1;
+  env.packet_gap_max = 0;
+  env.load_key(random_key(env, contexts.good, false));
+  env.load_key(random_key(env, contexts.spare, true));
+  env.load_key(random_key(env, contexts.locked, env.rng()() & 1, true));
+  if (!wait_key_setup(env, {contexts.good, contexts.spare, contexts.locked})) return;
+
+  // seal_out stalls in bursts
+  auto trace = std::make_shared<ReadyTrace>();
+  auto low_left = std::make_shared<int>(0);
+  env.seal_out_ready_fn = [&env, trace, low_left]() {
+    if (*low_left == 0 && env.rng()() % 1000 < static_cast<uint64_t>(kStallPerMille)) {
+      *low_left = 1 + static_cast<int>(env.rng()() % kStallMax);
+    }
+    const bool high = *low_left == 0;
+    if (!high) --*low_left;
+    trace->set(env.cycle() + 1, high);
+    return high;
+  };
+
+  // Gaps inside the packets of some jobs
+  auto gapped = std::make_shared<std::set<int>>();
+  env.drive_hook = [&env, gapped]() {
+    env.in_valid_probability = gapped->count(env.in_packet_id(true)) ? 0.5 : 1.0;
+  };
+
+  const size_t longest = std::min<size_t>(1200, static_cast<size_t>(params.max_record));
+  const Refusal causes[] = {Refusal::kNoKey, Refusal::kAbsent, Refusal::kLocked, Refusal::kLength};
+  std::map<int, size_t> lengths;
+  int refused = 0;
+  int misframed = 0;
+  auto submit_one = [&](int index) {
+    const uint64_t pick = env.rng()() % 100;
+    const uint64_t band = env.rng()() % 10;
+    size_t length = env.rng()() % (longest + 1);
+    if (band < 3) {
+      length = env.rng()() % 9;
+    } else if (band < 5) {
+      length = 9 + env.rng()() % 16;
+    } else if (band < 8) {
+      length = 25 + env.rng()() % 56;
+    }
+    const int granule = static_cast<int>(env.rng()() % 4);
+    const int ctx = env.rng()() & 1 ? contexts.good : contexts.spare;
+    int id = -1;
+    if (pick < 50) {
+      id = env.seal(ctx, make_data(env.rng(), index, length), granule);
+      lengths[id] = length;
+    } else if (pick < 80) {
+      id = submit_refused(env, contexts, causes[env.rng()() % 4], length, granule);
+      ++refused;
+    } else {
+      ade::Packet packet = make_packet(make_data(env.rng(), index, length));
+      const uint64_t mode = length == 0 ? 1 : env.rng()() % 3;
+      if (mode == 0) {
+        packet.bytes.resize(length - 1 - env.rng()() % std::min<size_t>(length, 16));
+      } else if (mode == 1) {
+        const auto extra = random_bytes(env.rng(), 1 + env.rng()() % 16);
+        packet.bytes.insert(packet.bytes.end(), extra.begin(), extra.end());
+      } else {
+        packet.bad_keep = true;
+        packet.bad_keep_beat = env.rng()() % beats_of(length);
+      }
+      id = env.submit(make_seal_job(ctx, length, granule), packet);
+      ++misframed;
+    }
+    if (env.rng()() % 5 == 0) gapped->insert(id);
+  };
+
+  // Bursts of one to five jobs, each followed by an idle engine or a short pause
+  bool done = true;
+  for (int submitted = 0; submitted < kJobs && done;) {
+    const int burst = 1 + static_cast<int>(env.rng()() % 5);
+    for (int i = 0; i < burst && submitted < kJobs; ++i) submit_one(submitted++);
+    if (env.rng()() % 2 == 0) {
+      done = env.run_until_idle(1000000);
+    } else {
+      env.run_cycles(env.rng()() % 150);
+    }
+  }
+  if (done) done = env.run_until_idle(5000000);
+  env.seal_out_ready_fn = nullptr;
+  env.drive_hook = nullptr;
+  env.in_valid_probability = 1.0;
+  if (!done) return;
+
+  int checked = 0;
+  int with_gaps = 0;
+  int stalled = 0;
+  for (const auto& entry : lengths) {
+    const int id = entry.first;
+    if (!env.seal_latency.count(id) || !env.first_in_cycle.count(id) || !env.last_in_cycle.count(id)) {
+      env.fail("mixed: record %d has no latency", id);
+      continue;
+    }
+    if (env.last_in_cycle[id] - env.first_in_cycle[id] + 1 != beats_of(entry.second)) {
+      ++with_gaps;
+      continue;
+    }
+    if (!trace->high_from_to(env.first_in_cycle[id], env.last_out_cycle[id])) {
+      ++stalled;
+      continue;
+    }
+    ++checked;
+    const long expected = seal_latency_of(entry.second, env.seal_bucket[id]);
+    const long seen = static_cast<long>(env.seal_latency[id]);
+    if (seen != expected) {
+      env.fail("mixed: record %d (L %zu, bucket %d) in back to back with seal_out ready took %ld cycles, the "
+               "formula gives %ld",
+               id, entry.second, env.seal_bucket[id], seen, expected);
+    }
+  }
+  std::printf("mixed: %zu records, %d refused, %d misframed; %d latencies checked, %d with input gaps, %d stalled\n",
+              lengths.size(), refused, misframed, checked, with_gaps, stalled);
+  if (checked == 0) env.fail("mixed: no record ran back to back with seal_out ready");
 }
 
 }  // namespace tb
