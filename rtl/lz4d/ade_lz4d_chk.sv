@@ -47,7 +47,10 @@ module ade_lz4d_chk
     input logic                       copy_out_push_valid,
     input logic                       out_copy_room,
     input lane_src_e                  copy_lane_src         [8],
-    input logic      [           3:0] copy_lane_idx         [8]
+    input logic      [           3:0] copy_lane_idx         [8],
+    input logic      [           3:0] copy_take             [3],
+    input logic      [           1:0] copy_pops,
+    input logic                       copy_part_next
 );
 
   // Cycles an output beat may take with open_out ready. The longest gap is a
@@ -239,6 +242,20 @@ module ade_lz4d_chk
     lz4d_obuf_rd_valid |-> busy_q && !freed_q && (lz4d_obuf_rd_buf == rec_buf_q));
 
   // ==========================================================================
+  // Segment take
+  // ==========================================================================
+
+  // The pop count, formed from length sums, names the segments that the take
+  // loop used up. A segment that the loop cut stays at the head.
+  logic [1:0] segs_taken;
+
+  assign segs_taken = 2'(copy_take[0] != '0) + 2'(copy_take[1] != '0) + 2'(copy_take[2] != '0);
+
+  a_pops_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_pops == ((segs_taken == 2'd0) ? 2'd0 : segs_taken - 2'(copy_part_next)));
+
+  // ==========================================================================
   // Lane assembly
   // ==========================================================================
 
@@ -256,5 +273,8 @@ endmodule
 bind ade_lz4d ade_lz4d_chk u_chk (
     .copy_lane_src(u_copy.s2_src_q),
     .copy_lane_idx(u_copy.s2_idx_q),
+    .copy_take(u_copy.take),
+    .copy_pops(u_copy.pops),
+    .copy_part_next(u_copy.part_next),
     .*
 );

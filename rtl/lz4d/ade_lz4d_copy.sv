@@ -70,6 +70,8 @@ module ade_lz4d_copy
   logic [    POS_W-1:0] base_q;
   logic [          3:0] fill_q;
   logic [REC_LEN_W-1:0] done_q;
+  logic                 part_q;
+  logic [REC_LEN_W-1:0] part_left_q;
   logic                 ended_q;
   logic                 pend_q;
   err_e                 pend_err_q;
@@ -80,16 +82,18 @@ module ade_lz4d_copy
   // Segment take
   // ==========================================================================
 
-  seg_t                 head          [SEGS];
-  logic                 head_valid    [SEGS];
-  logic [          3:0] take          [SEGS];
-  logic [          3:0] start         [SEGS];
-  logic [          3:0] far_before    [SEGS];
-  logic                 far           [SEGS];
+  seg_t                 head           [SEGS];
+  logic                 head_valid     [SEGS];
+  logic [          3:0] take           [SEGS];
+  logic [          3:0] start          [SEGS];
+  logic [          3:0] far_before     [SEGS];
+  logic                 far            [SEGS];
   logic [          3:0] cursor;
   logic [          3:0] far_used;
   logic [          1:0] pops;
   logic [REC_LEN_W-1:0] done_next;
+  logic                 part_next;
+  logic [REC_LEN_W-1:0] part_left_next;
   logic                 end_hit;
   err_e                 end_err;
 
@@ -115,24 +119,27 @@ module ade_lz4d_copy
   assign end_valid     = !ended_q && !ctl_copy_stop && (pend_q || end_head);
 
   // Up to three segments fill the beat in order. Each later one starts only
-  // when the one before it ends inside this beat.
+  // when the one before it ends inside this beat. The bytes left of a
+  // segment cut by the beat are kept in part_left_q, so the first remainder
+  // needs no subtract.
   always_comb begin
     logic                 open;
     logic [REC_LEN_W-1:0] rem;
     logic [          3:0] limit;
 
-    open      = !ended_q && !ctl_copy_stop && !pend_q;
-    cursor    = fill_q;
-    far_used  = '0;
-    pops      = '0;
-    done_next = done_q;
+    open           = !ended_q && !ctl_copy_stop && !pend_q;
+    cursor         = fill_q;
+    far_used       = '0;
+    done_next      = done_q;
+    part_next      = part_q;
+    part_left_next = part_left_q;
 
     for (int j = 0; j < SEGS; j++) begin
       take[j]       = '0;
       start[j]      = cursor;
       far_before[j] = far_used;
       far[j]        = (head[j].kind == SEG_MATCH) && (head[j].offset > 16'(NEAR_MAX));
-      rem           = head[j].len - ((j == 0) ? done_q : '0);
+      rem           = ((j == 0) && part_q) ? part_left_q : head[j].len;
       limit         = 4'(LANES) - cursor;
       if (far[j] && (fetch_copy_count - far_used < limit)) limit = fetch_copy_count - far_used;
       if (REC_LEN_W'(limit) > rem) limit = 4'(rem);
@@ -147,15 +154,54 @@ module ade_lz4d_copy
         cursor  = cursor + limit;
         if (far[j]) far_used = far_used + limit;
         if (REC_LEN_W'(limit) == rem) begin
-          pops      = 2'(j + 1);
           done_next = '0;
+          part_next = 1'b0;
         end else begin
-          open      = 1'b0;
-          done_next = (j == 0) ? done_q + REC_LEN_W'(limit) : REC_LEN_W'(limit);
+          open           = 1'b0;
+          done_next      = (j == 0) ? done_q + REC_LEN_W'(limit) : REC_LEN_W'(limit);
+          part_next      = 1'b1;
+          part_left_next = rem - REC_LEN_W'(limit);
         end
       end
     end
   end
+
+  // ==========================================================================
+  // Segment pops
+  // ==========================================================================
+
+  // The segments used up are counted again from sums of their lengths, which
+  // gives the loop's count without waiting for its chain of limits. The pop
+  // count feeds the segment queue's shift.
+  localparam int SUM_W = 6;
+
+  logic [SUM_W-1:0] len_small[SEGS];
+  logic             used_up  [SEGS];
+
+  always_comb begin
+    logic                 fits;
+    logic [    SUM_W-1:0] lane_sum;
+    logic [    SUM_W-1:0] far_sum;
+    logic [REC_LEN_W-1:0] rem;
+
+    fits     = !ended_q && !ctl_copy_stop && !pend_q;
+    lane_sum = SUM_W'(fill_q);
+    far_sum  = '0;
+
+    for (int j = 0; j < SEGS; j++) begin
+      rem          = ((j == 0) && part_q) ? part_left_q : head[j].len;
+      len_small[j] = (rem > REC_LEN_W'(LANES)) ? SUM_W'(LANES + 1) : SUM_W'(rem);
+      lane_sum     = lane_sum + len_small[j];
+      if (far[j]) far_sum = far_sum + len_small[j];
+      fits = fits && head_valid[j] && (head[j].kind != SEG_END) &&
+          !((j == SEGS - 1) && (head[j].kind == SEG_MATCH) && (head[j].offset < 16'd8)) &&
+          (len_small[j] != '0) && (lane_sum <= SUM_W'(LANES)) &&
+          (!far[j] || (far_sum <= SUM_W'(fetch_copy_count)));
+      used_up[j] = fits;
+    end
+  end
+
+  assign pops = used_up[2] ? 2'd3 : used_up[1] ? 2'd2 : used_up[0] ? 2'd1 : 2'd0;
 
   assign data_valid = (take[0] != '0);
   assign plan_valid = stop_valid || end_valid || data_valid;
@@ -247,26 +293,32 @@ module ade_lz4d_copy
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q     <= '0;
-      fill_q     <= '0;
-      done_q     <= '0;
-      ended_q    <= 1'b0;
-      pend_q     <= 1'b0;
-      pend_err_q <= ERR_OK;
+      base_q      <= '0;
+      fill_q      <= '0;
+      done_q      <= '0;
+      part_q      <= 1'b0;
+      part_left_q <= '0;
+      ended_q     <= 1'b0;
+      pend_q      <= 1'b0;
+      pend_err_q  <= ERR_OK;
     end else if (ctl_copy_clear) begin
-      base_q     <= '0;
-      fill_q     <= '0;
-      done_q     <= '0;
-      ended_q    <= 1'b0;
-      pend_q     <= 1'b0;
-      pend_err_q <= ERR_OK;
+      base_q      <= '0;
+      fill_q      <= '0;
+      done_q      <= '0;
+      part_q      <= 1'b0;
+      part_left_q <= '0;
+      ended_q     <= 1'b0;
+      pend_q      <= 1'b0;
+      pend_err_q  <= ERR_OK;
     end else if (run) begin
       if (final_valid) begin
         ended_q <= 1'b1;
         pend_q  <= 1'b0;
       end else if (data_valid) begin
-        fill_q <= beat_complete ? 4'd0 : cursor;
-        done_q <= done_next;
+        fill_q      <= beat_complete ? 4'd0 : cursor;
+        done_q      <= done_next;
+        part_q      <= part_next;
+        part_left_q <= part_left_next;
         if (beat_complete) base_q <= base_q + POS_W'(LANES);
         if (pend_set) begin
           pend_q     <= 1'b1;
