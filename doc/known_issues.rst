@@ -124,18 +124,19 @@ reading the design, and are not fixed. Each has its reason.
        build. The cause has not been looked into.
    * - Netlist slack before repair
      - make synth meets 480 MHz in the layout estimate (the whole top
-       +26.7 ps, on a path into the compressor hash multipliers), but the
-       netlist as written has negative slack (the top -1,412.4 ps) on
-       high-fanout nets that synthesis leaves to layout buffering, such as
-       the input beat into the compressor hash multipliers. The default-build layouts of the compressor and the open
-       buffer close these paths, and the other units were not laid out at
-       the default build.
+       +68.3 ps, on the decompressor's lane plan), but the netlist as
+       written has negative slack (the top -2,097.6 ps) on high-fanout nets
+       that synthesis leaves to layout buffering, such as the lane selects
+       of the decompressor's beat assembly and the input beat into the
+       compressor hash multipliers. The layouts of every unit at the min
+       build, and of the compressor and the open buffer at the default
+       build, close these paths. The other units were not laid out at the
+       default build.
    * - Thin synthesis margins
      - In the layout estimate of ``make synth BLOCK=cte`` ade_ctl meets the
-       clock by 0.7 ps, ade_pack by 6.0 ps and ade_lz4c by 6.8 ps. ade_lz4d
-       meets it by 40.8 ps alone and by 35.5 ps on its worst path inside the
-       whole top. After layout at the min build every unit has at least
-       157.5 ps of setup slack at the slow corner.
+       clock by 0.7 ps, ade_lz4c by 6.8 ps and ade_aes by 10.5 ps. After
+       layout at the min build every unit has at least 190.9 ps of setup
+       slack at the slow corner.
    * - Unit size
      - ade_aes is about 128,000 cells and ade_ctl about 48,000 at the default
        build (the context table is in reset flops), both above the size that
@@ -202,6 +203,13 @@ reading the design, and are not fixed. Each has its reason.
    * - Literal pop path
      - The packer's literal pop is formed combinationally from the
        compressor's literal count, a path across two units.
+   * - Zeroize in flight in the harness
+     - With its race flag set, ``Env::zeroize`` brings the model up to date
+       only after the response to the register write. A seal record whose
+       output ends while the write is in flight can be cut off by the block
+       and still be expected whole, so a test can report a false mismatch
+       there. ``zeroize_in_flight`` makes this call and passes on its listed
+       seed.
 
 4 DEFLATE Engine Open Points
 ============================

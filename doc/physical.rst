@@ -120,8 +120,8 @@ Unit         Cells  Macros  Area um2     Nets  DRC  WC setup  WC hold  BC setup 
 ade_ctl     18,418       0     2,492   18,894    0     204.7     69.9     936.1     22.3  pass, 48 s
 ade_obuf    13,623       4     3,442   14,259    0     690.9     57.1   1,218.6     16.4  pass, 15 s
 ade_ghash   54,110       0     6,815   54,657    0     776.2     68.9   1,026.1     21.8  pass, 118 s
-ade_pack    43,722       8     6,989   44,870    0     157.5     43.3     718.7     20.2  pass, 27 s
-ade_lz4d    63,859       0     8,577   63,759    0     193.8     75.2   1,046.3     23.4  pass, 44 s
+ade_pack    43,465       8     7,008   44,226    0     240.8     56.2     753.2     18.6  pass, 35 s
+ade_lz4d    63,395       0     8,554   63,518    0     190.9     75.2   1,032.6     22.1  pass, 36 s
 ade_lz4c   108,976      48    19,653  111,180    0     327.2     46.0     996.4     21.4  pass, 206 s
 ade_aes    179,835       0    21,785  179,756    0     588.8     46.9     947.6     16.9  pass, 154 s
 =========  =======  ======  ========  =======  ===  ========  =======  ========  =======  ===========
@@ -136,8 +136,8 @@ Unit       WC recovery  WC removal  BC recovery  BC removal
 ade_ctl        1,149.4        75.3      1,393.9        22.3
 ade_obuf       1,196.1        76.3      1,415.0        25.2
 ade_ghash      1,069.8        70.8      1,352.3        23.2
-ade_pack       1,270.6       104.6      1,448.6        39.8
-ade_lz4d       1,277.8        76.0      1,450.0        29.1
+ade_pack       1,163.6        97.0      1,393.7        39.2
+ade_lz4d       1,180.8        88.0      1,397.4        28.3
 ade_lz4c         879.5        93.8      1,261.8        33.4
 ade_aes          848.6        77.9      1,190.7        36.3
 =========  ===========  ==========  ===========  ==========
@@ -146,9 +146,9 @@ Every figure of both tables was measured by ``make pnr UNIT=...`` for each
 unit, on the present RTL and with the settings and constraints of section 2.
 ``ade_ctl``, ``ade_lz4c``, ``ade_aes`` and ``ade_ghash`` ran four at a time
 beside the DEFLATE units with one thread for each tool (``PNR_THREADS=1``),
-and ``ade_obuf``, ``ade_lz4d`` and ``ade_pack`` ran with two threads, each
-on the first revision that held its own RTL as it is now. The gate-level
-checks of section 5 ran once all seven were in place. Every unit is routed
+``ade_obuf`` and ``ade_pack`` ran with two threads and ``ade_lz4d`` with
+three, each on the first revision that held its own RTL as it is now. The
+gate-level checks of section 5 ran once all seven were in place. Every unit is routed
 with no unrouted net and no violation, no slack is negative at either
 corner and every equivalence check passes, so all seven units pass. The time
 of each equivalence check is the wall time that the checker reports.
@@ -181,8 +181,8 @@ Unit       After synthesis  Hold buffers  Hold share
 ade_ctl             13,675         2,652      19.4 %
 ade_obuf             9,579         2,288      23.9 %
 ade_ghash           46,414         1,790       3.9 %
-ade_pack            33,450         7,422      22.2 %
-ade_lz4d            56,128         3,963       7.1 %
+ade_pack            33,100         7,074      21.4 %
+ade_lz4d            55,802         3,920       7.0 %
 ade_lz4c            88,110        11,013      12.5 %
 ade_aes            157,568        11,089       7.0 %
 =========  ===============  ============  ==========
@@ -250,8 +250,8 @@ not seen again. The ``ade_lz4c`` row is the third layout of section 3.1.
 5 Gate-Level Checks
 ===================
 
-The top level is synthesized whole from the min build (403,711 cells with
-macros, 73,194 of them registers) and simulated without delays, with the
+The top level is synthesized whole from the min build (403,144 cells with
+macros, 73,198 of them registers) and simulated without delays, with the
 cell models of the PDK and the macro models of ``rtl/common/macros``. The
 results are listed in the following table.
 
