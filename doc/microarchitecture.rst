@@ -470,8 +470,10 @@ ade_pack_chk        seal_out beat rules, output FIFO room, requests in seal
                     slots, tag in the length block slot, no overlapping phases,
                     no due record held behind another and no first entry
                     queued behind the previous record unless seal_out stalled
-                    after the record's first beat,
-                    hash power sequence, staging read only after write,
+                    after the record's first beat, an error item only after
+                    its record's end pulse (in the pulse cycle for a dispatch
+                    failure) and never in a slot in which the next record
+                    is due, hash power sequence, staging read only after write,
                     sequences always taken, one history free and one
                     completion per record in order, no IV of a zeroized
                     context after the bound
@@ -495,7 +497,10 @@ ade_lz4d_chk        open_out beat rules, output within L and exactly L on
                     success, progress bound, one record at a time, completion
                     on the last beat with its fields, one free per record,
                     payload reads inside the stored payload, first beat of a
-                    failed or raw record exactly STATUS_LAT after its release
+                    failed or raw record exactly STATUS_LAT after its release,
+                    a pop count equal to the segments the take loop used up,
+                    every current-beat lane read from a lane with a source of
+                    its own
 ==================  ===========================================================
 
 11 Borrowed Ideas
