@@ -74,6 +74,22 @@ std::vector<uint8_t> make_data(std::mt19937_64& rng, int kind, size_t length) {
   }
 }
 
+std::vector<uint8_t> literal_header(size_t count) {
+  std::vector<uint8_t> bytes;
+  if (count < 15) {
+    bytes.push_back(static_cast<uint8_t>(count << 4));
+    return bytes;
+  }
+  bytes.push_back(0xf0);
+  size_t rest = count - 15;
+  while (rest >= 255) {
+    bytes.push_back(255);
+    rest -= 255;
+  }
+  bytes.push_back(static_cast<uint8_t>(rest));
+  return bytes;
+}
+
 NearBlock near_match_block(std::mt19937_64& rng, size_t length) {
   NearBlock block;
   std::vector<uint8_t>& payload = block.payload;
@@ -101,15 +117,8 @@ NearBlock near_match_block(std::mt19937_64& rng, size_t length) {
 
   // Final literals, 5 or more once a match was placed
   const size_t rest = length - plain.size();
-  payload.push_back(static_cast<uint8_t>(std::min<size_t>(rest, 15) << 4));
-  if (rest >= 15) {
-    size_t extension = rest - 15;
-    while (extension >= 255) {
-      payload.push_back(255);
-      extension -= 255;
-    }
-    payload.push_back(static_cast<uint8_t>(extension));
-  }
+  const std::vector<uint8_t> header = literal_header(rest);
+  payload.insert(payload.end(), header.begin(), header.end());
   for (size_t i = 0; i < rest; ++i) {
     const uint8_t byte = static_cast<uint8_t>(rng());
     payload.push_back(byte);

@@ -23,6 +23,9 @@ std::vector<uint8_t> word_shuffle(std::mt19937_64& rng, size_t length);
 // Content by kind: text, random, word shuffle, short runs, zeros, small alphabet
 std::vector<uint8_t> make_data(std::mt19937_64& rng, int kind, size_t length);
 
+// LZ4 token with no match and its literal length extension
+std::vector<uint8_t> literal_header(size_t count);
+
 // An LZ4 block of literal runs of 0 to 3 bytes and matches of 4 to 7 bytes at
 // offsets 1 to 7, closed by the final literals a valid block needs
 struct NearBlock {

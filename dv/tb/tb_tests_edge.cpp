@@ -462,22 +462,6 @@ struct Lz4Case {
   int granule_bytes;
 };
 
-std::vector<uint8_t> literal_header(size_t count) {
-  std::vector<uint8_t> bytes;
-  if (count < 15) {
-    bytes.push_back(static_cast<uint8_t>(count << 4));
-    return bytes;
-  }
-  bytes.push_back(0xf0);
-  size_t rest = count - 15;
-  while (rest >= 255) {
-    bytes.push_back(255);
-    rest -= 255;
-  }
-  bytes.push_back(static_cast<uint8_t>(rest));
-  return bytes;
-}
-
 // Token with the literal count and a match code, then the literals and an offset
 std::vector<uint8_t> sequence(const std::vector<uint8_t>& literals, int match_code, int offset) {
   std::vector<uint8_t> bytes = literal_header(literals.size());
