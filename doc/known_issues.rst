@@ -262,7 +262,7 @@ following table.
        reports the point as NOT RUN without failing. CI does not set it, and
        the point has not been hit in a coverage run yet.
    * - CI time
-     - ``bash .ci/run`` on a clean clone took 2,828 s (47 minutes) on 8
+     - ``bash .ci/run`` on a clean clone took 2,540 s (42 minutes) on 8
        cores with other work beside it, against an aim of half an hour.
        Before the memory-encryption controller joined, it took 1,977 s on
        idle cores. The controller adds its lint, elab and tests (its tree unit
